@@ -1,0 +1,253 @@
+// Rename map checks
+
+module grt_map_checker
+  import grt_pkg::*;
+#(
+    parameter grt_domain_e Domain     = GRT_DOMAIN_INT,
+    parameter int unsigned FirstIndex = 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input grt_lookup_t [MapReadPorts-1:0] steer_map_lookup_s1,
+    input logic rename_map_load_s1,
+    input grt_lookup_t [MapReadPorts-1:0] rename_map_lookup_s2,
+    input grt_steer_slot_t [DecodeWidth-1:0] rename_map_slot_s2,
+    input logic rename_map_commit_s2,
+    input grt_checkpoint_write_t [CheckpointsPerGroup-1:0] recover_map_checkpoint_s2,
+    input grt_checkpoint_ref_t recover_map_restore_ex,
+    input logic recover_map_flush_r2,
+    input grt_map_write_t [RetireWidth-1:0] retire_map_write_r1,
+    input logic [DecodeWidth-1:0] slot_dest_s2,
+    input grt_tag_t [ArchRegs-1:FirstIndex] speculative_map_q,
+    input grt_tag_t [ArchRegs-1:FirstIndex] committed_map_q,
+    input grt_tag_t [NumCheckpoints-1:0][ArchRegs-1:FirstIndex] checkpoint_map_q
+);
+
+  // Copy the reset for disable iff
+  // Lint otherwise reports rst_ni as flopped both synchronously and asynchronously.
+  logic reset_active;
+
+  assign reset_active = !rst_ni;
+
+  // Renamed register numbers
+  logic [2**RegBits-1:0] index_valid;
+
+  always_comb begin
+    for (int r = 0; r < 2 ** RegBits; r++) begin
+      index_valid[r] = (r >= int'(FirstIndex)) && (r < int'(ArchRegs));
+    end
+  end
+
+  // Checkpoint named by the restore
+  grt_tag_t [ArchRegs-1:FirstIndex] restore_map;
+
+  assign restore_map = checkpoint_map_q[recover_map_restore_ex.checkpoint];
+
+  // Expected in-group writers
+  logic      [DecodeWidth-1:0] dest_younger;
+  logic      [DecodeWidth-1:0] old_hit;
+  grt_slot_t [DecodeWidth-1:0] old_slot;
+  logic      [DecodeWidth-1:0] later_dest;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DecodeWidth; i++) begin
+      dest_younger[i] = 1'b0;
+      old_hit[i]      = 1'b0;
+      old_slot[i]     = '0;
+      later_dest[i]   = 1'b0;
+      for (int unsigned j = 0; j < DecodeWidth; j++) begin
+        if (slot_dest_s2[j] && (rename_map_slot_s2[j].dest_index
+                                == rename_map_slot_s2[i].dest_index)) begin
+          if (j > i) begin
+            dest_younger[i] = 1'b1;
+          end else if (j < i) begin
+            old_hit[i]  = 1'b1;
+            old_slot[i] = grt_slot_t'(j);
+          end
+        end
+        if (j > i) begin
+          later_dest[i] = later_dest[i] || slot_dest_s2[j];
+        end
+      end
+    end
+  end
+
+  // Expected source bypass
+  // A source takes the youngest earlier slot of its own group that writes its register.
+  logic      [DecodeWidth-1:0][NumSources-1:0] source_routed;
+  grt_port_t [DecodeWidth-1:0][NumSources-1:0] source_port;
+  logic      [DecodeWidth-1:0][NumSources-1:0] source_hit;
+  grt_slot_t [DecodeWidth-1:0][NumSources-1:0] source_slot;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DecodeWidth; i++) begin
+      for (int unsigned k = 0; k < NumSources; k++) begin
+        source_routed[i][k] = rename_map_slot_s2[i].valid && rename_map_slot_s2[i].src[k].valid
+                              && (rename_map_slot_s2[i].src[k].domain == Domain);
+        source_port[i][k] = rename_map_slot_s2[i].src[k].port;
+        source_hit[i][k] = 1'b0;
+        source_slot[i][k] = '0;
+        for (int unsigned j = 0; j < i; j++) begin
+          if (slot_dest_s2[j] && (rename_map_slot_s2[j].dest_index
+                                  == rename_map_lookup_s2[source_port[i][k]].index)) begin
+            source_hit[i][k]  = 1'b1;
+            source_slot[i][k] = grt_slot_t'(j);
+          end
+        end
+      end
+    end
+  end
+
+  // Recovery never meets a commit
+  a_commit_alone :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    rename_map_commit_s2 |-> !recover_map_restore_ex.valid && !recover_map_flush_r2);
+
+  // Hold the map when idle
+  a_map_stable :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    !rename_map_commit_s2 && !recover_map_restore_ex.valid && !recover_map_flush_r2
+    |=> $stable(
+      speculative_map_q
+  ));
+
+  // Copy on flush and restore
+  a_flush_copy :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    recover_map_flush_r2 |=> speculative_map_q == $past(
+      committed_map_q
+  ));
+
+  a_restore_copy :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    recover_map_restore_ex.valid && !recover_map_flush_r2
+    |=> speculative_map_q == $past(
+      restore_map
+  ));
+
+  // Map reads of S1
+  for (genvar p = 0; p < MapReadPorts; p++) begin : g_read
+    a_read_index :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      rename_map_load_s1 && steer_map_lookup_s1[p].valid
+      |-> index_valid[steer_map_lookup_s1[p].index]);
+
+    a_departed_slot :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      rename_map_commit_s2 && rename_map_lookup_s2[p].valid
+      && rename_map_lookup_s2[p].bypass.departed_hit
+      |-> rename_map_lookup_s2[p].bypass.departed_slot < grt_slot_t'(DecodeWidth));
+  end
+
+  // Steering of the group in S2
+  for (genvar i = 0; i < DecodeWidth; i++) begin : g_slot
+    a_dest_index :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      rename_map_commit_s2 && slot_dest_s2[i]
+      |-> index_valid[rename_map_slot_s2[i].dest_index]);
+
+    a_youngest_writer :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      rename_map_commit_s2 && slot_dest_s2[i]
+      |-> rename_map_slot_s2[i].map_write == !dest_younger[i]);
+
+    a_old_group_hit :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      rename_map_commit_s2 && slot_dest_s2[i]
+      |-> rename_map_slot_s2[i].dest_bypass.group_hit == old_hit[i]
+          && (!old_hit[i] || rename_map_slot_s2[i].dest_bypass.group_slot == old_slot[i]));
+
+    a_old_departed_slot :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      rename_map_commit_s2 && slot_dest_s2[i]
+      && rename_map_slot_s2[i].dest_bypass.departed_hit
+      |-> rename_map_slot_s2[i].dest_bypass.departed_slot < grt_slot_t'(DecodeWidth));
+
+    for (genvar k = 0; k < NumSources; k++) begin : g_source
+      a_source_group_hit :
+      assert property (@(posedge clk_i) disable iff (reset_active)
+        rename_map_commit_s2 && source_routed[i][k]
+        |-> rename_map_lookup_s2[source_port[i][k]].bypass.group_hit == source_hit[i][k]
+            && (!source_hit[i][k]
+                || rename_map_lookup_s2[source_port[i][k]].bypass.group_slot
+                   == source_slot[i][k]));
+    end
+  end
+
+  // Checkpoint writes
+  for (genvar a = 0; a < CheckpointsPerGroup; a++) begin : g_checkpoint
+    a_checkpoint_slot :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      rename_map_commit_s2 && recover_map_checkpoint_s2[a].valid
+      |-> recover_map_checkpoint_s2[a].slot < grt_slot_t'(DecodeWidth)
+          && rename_map_slot_s2[recover_map_checkpoint_s2[a].slot].valid);
+
+    for (genvar b = a + 1; b < CheckpointsPerGroup; b++) begin : g_other
+      a_checkpoint_distinct :
+      assert property (@(posedge clk_i) disable iff (reset_active)
+        rename_map_commit_s2 && recover_map_checkpoint_s2[a].valid
+        && recover_map_checkpoint_s2[b].valid
+        |-> recover_map_checkpoint_s2[a].checkpoint != recover_map_checkpoint_s2[b].checkpoint);
+    end
+
+    // Compare with the written map
+    // A checkpoint taken after the last writer of the group must equal the new map.
+    a_checkpoint_last :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      rename_map_commit_s2 && recover_map_checkpoint_s2[a].valid
+      && !later_dest[recover_map_checkpoint_s2[a].slot]
+      |=> checkpoint_map_q[$past(
+        recover_map_checkpoint_s2[a].checkpoint
+    )] == speculative_map_q);
+  end
+
+  // Committed writes
+  for (genvar w = 0; w < RetireWidth; w++) begin : g_retire
+    logic later_same;
+
+    always_comb begin
+      later_same = 1'b0;
+      for (int unsigned v = w + 1; v < RetireWidth; v++) begin
+        later_same = later_same || (retire_map_write_r1[v].valid
+                                    && (retire_map_write_r1[v].index
+                                        == retire_map_write_r1[w].index));
+      end
+    end
+
+    a_retire_index :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      retire_map_write_r1[w].valid
+      |-> index_valid[retire_map_write_r1[w].index]);
+
+    a_retire_write :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      retire_map_write_r1[w].valid && !later_same
+      |=> committed_map_q[$past(
+        retire_map_write_r1[w].index
+    )] == $past(
+        retire_map_write_r1[w].tag
+    ));
+  end
+
+endmodule
+
+bind grt_map_table grt_map_checker #(
+    .Domain    (Domain),
+    .FirstIndex(FirstIndex)
+) u_grt_map_checker (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .steer_map_lookup_s1      (steer_map_lookup_s1),
+    .rename_map_load_s1       (rename_map_load_s1),
+    .rename_map_lookup_s2     (rename_map_lookup_s2),
+    .rename_map_slot_s2       (rename_map_slot_s2),
+    .rename_map_commit_s2     (rename_map_commit_s2),
+    .recover_map_checkpoint_s2(recover_map_checkpoint_s2),
+    .recover_map_restore_ex   (recover_map_restore_ex),
+    .recover_map_flush_r2     (recover_map_flush_r2),
+    .retire_map_write_r1      (retire_map_write_r1),
+    .slot_dest_s2             (slot_dest_s2),
+    .speculative_map_q        (speculative_map_q),
+    .committed_map_q          (committed_map_q),
+    .checkpoint_map_q         (checkpoint_map_q)
+);
