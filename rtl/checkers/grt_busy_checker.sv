@@ -155,20 +155,24 @@ module grt_busy_checker
   end
 
   // Lookup results
+  // Lookups hold data only while S2 holds a group, so they are checked when the group leaves.
   for (genvar p = 0; p < MapReadPorts; p++) begin : gen_lookup
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rename_busy_lookup_s2[p].valid && rename_busy_lookup_s2[p].bypass.departed_hit &&
+        rename_busy_commit_s2 && rename_busy_lookup_s2[p].valid &&
+        rename_busy_lookup_s2[p].bypass.departed_hit &&
         !rename_busy_lookup_s2[p].bypass.group_hit |->
         int'(rename_busy_lookup_s2[p].bypass.departed_slot) < DecodeWidth)
     else $error("lookup %0d: departed slot out of range", p);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !rename_busy_lookup_s2[p].valid || rename_busy_lookup_s2[p].bypass.group_hit |->
+        rename_busy_commit_s2 &&
+        (!rename_busy_lookup_s2[p].valid || rename_busy_lookup_s2[p].bypass.group_hit) |->
         !busy_rename_ready_s2[p])
     else $error("lookup %0d: ready without a map or departed source", p);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rename_busy_lookup_s2[p].valid && !rename_busy_lookup_s2[p].bypass.group_hit &&
+        rename_busy_commit_s2 && rename_busy_lookup_s2[p].valid &&
+        !rename_busy_lookup_s2[p].bypass.group_hit &&
         rename_busy_lookup_s2[p].bypass.departed_hit |->
         busy_rename_ready_s2[p] == departed_expect_s2[p])
     else $error("lookup %0d: wrong last-departed ready bit", p);

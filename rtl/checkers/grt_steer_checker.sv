@@ -3,6 +3,7 @@
 module grt_steer_checker
   import grt_pkg::*;
 (
+    input logic                                    clk_i,
     input logic                                    rst_ni,
     input grt_decode_uop_t       [DecodeWidth-1:0] decode_steer_uop_s1,
     input logic                  [DecodeWidth-1:0] rename_steer_taken_s1,
@@ -13,9 +14,9 @@ module grt_steer_checker
     input grt_steer_group_t                        steer_rename_group_s1
 );
 
-  // Use final deferred assertions, because grt_steer has no clock and only settled values count.
-  // The checker is bound in the top so that it can hold off while the block is in reset.
-  always_comb begin
+  // Sample at the clock edge of the top, where it also holds off in reset, because grt_steer
+  // has no clock and its inputs only count where a flop takes them.
+  always @(posedge clk_i) begin
     logic [DecodeWidth-1:0] open;
     int unsigned checkpoints;
     checkpoints = 0;
@@ -25,44 +26,44 @@ module grt_steer_checker
       end
 
       // Check decode group shape
-      assert final (recover_steer_free_s1 <= grt_checkpoint_count_t'(NumCheckpoints))
+      assert (recover_steer_free_s1 <= grt_checkpoint_count_t'(NumCheckpoints))
       else $error("free checkpoint count %0d out of range", recover_steer_free_s1);
       for (int i = 1; i < DecodeWidth; i++) begin
-        assert final (!decode_steer_uop_s1[i].valid || decode_steer_uop_s1[i-1].valid)
+        assert (!decode_steer_uop_s1[i].valid || decode_steer_uop_s1[i-1].valid)
         else $error("slot %0d valid after an invalid slot", i);
-        assert final (!rename_steer_taken_s1[i] || rename_steer_taken_s1[i-1])
+        assert (!rename_steer_taken_s1[i] || rename_steer_taken_s1[i-1])
         else $error("taken slots are not a prefix at slot %0d", i);
       end
       for (int i = 0; i < DecodeWidth; i++) begin
         int unsigned integer_sources;
         integer_sources = 0;
-        assert final (!rename_steer_taken_s1[i] || decode_steer_uop_s1[i].valid)
+        assert (!rename_steer_taken_s1[i] || decode_steer_uop_s1[i].valid)
         else $error("invalid slot %0d is marked taken", i);
         for (int k = 0; k < NumSources; k++) begin
           if (decode_steer_uop_s1[i].valid && decode_steer_uop_s1[i].src[k].valid) begin
-            assert final (decode_steer_uop_s1[i].src[k].domain < DomainBits'(NumDomains))
+            assert (decode_steer_uop_s1[i].src[k].domain < DomainBits'(NumDomains))
             else $error("slot %0d source %0d names a domain outside the build", i, k);
             integer_sources += int'(decode_steer_uop_s1[i].src[k].domain == GRT_DOMAIN_INT);
           end
         end
-        assert final (!decode_steer_uop_s1[i].valid || integer_sources <= IntPortsPerSlot)
+        assert (!decode_steer_uop_s1[i].valid || integer_sources <= IntPortsPerSlot)
         else $error("slot %0d has %0d integer sources", i, integer_sources);
       end
 
       // Check the part is a run from the first open slot
-      assert final ((|open) == (|steer_rename_take_s1))
+      assert ((|open) == (|steer_rename_take_s1))
       else $error("take %b does not match open slots %b", steer_rename_take_s1, open);
       for (int i = 0; i < DecodeWidth; i++) begin
-        assert final (!steer_rename_take_s1[i] || open[i])
+        assert (!steer_rename_take_s1[i] || open[i])
         else $error("slot %0d taken but not open", i);
-        assert final (!steer_rename_take_s1[i] || i == 0 || steer_rename_take_s1[i-1] ||
+        assert (!steer_rename_take_s1[i] || i == 0 || steer_rename_take_s1[i-1] ||
                     rename_steer_taken_s1[i-1])
         else $error("take %b is not contiguous", steer_rename_take_s1);
-        assert final (steer_rename_group_s1.slot[i].valid == steer_rename_take_s1[i])
+        assert (steer_rename_group_s1.slot[i].valid == steer_rename_take_s1[i])
         else $error("slot %0d valid differs from take", i);
         checkpoints += int'(steer_rename_take_s1[i] && steer_rename_group_s1.slot[i].checkpoint);
       end
-      assert final (checkpoints <= CheckpointsPerGroup ||
+      assert (checkpoints <= CheckpointsPerGroup ||
                   recover_steer_free_s1 <= grt_checkpoint_count_t'(CheckpointsPerGroup))
       else $error("part holds %0d checkpointed branches", checkpoints);
 
@@ -72,17 +73,17 @@ module grt_steer_checker
         grt_route_t [NumSources-1:0] route;
         dest_bypass = steer_rename_group_s1.slot[i].dest_bypass;
         route = steer_rename_group_s1.slot[i].src;
-        assert final (!(dest_bypass.group_hit && dest_bypass.departed_hit))
+        assert (!(dest_bypass.group_hit && dest_bypass.departed_hit))
         else $error("slot %0d destination has two bypass hits", i);
-        assert final (!dest_bypass.departed_hit || rename_steer_valid_s2 &&
+        assert (!dest_bypass.departed_hit || rename_steer_valid_s2 &&
                     rename_steer_slot_s2[dest_bypass.departed_slot].dest_valid)
         else $error("slot %0d destination hits an empty S2 slot", i);
-        assert final (!dest_bypass.group_hit || int'(dest_bypass.group_slot) < i &&
+        assert (!dest_bypass.group_hit || int'(dest_bypass.group_slot) < i &&
                     steer_rename_take_s1[dest_bypass.group_slot])
         else $error("slot %0d destination hits a slot outside the part", i);
         for (int k = 0; k < NumSources; k++) begin
           if (route[k].valid) begin
-            assert final (route[k].port < grt_port_t'(MapReadPorts) &&
+            assert (route[k].port < grt_port_t'(MapReadPorts) &&
                         steer_rename_group_s1.lookup[route[k].domain][route[k].port].valid &&
                         steer_rename_group_s1.lookup[route[k].domain][route[k].port].index ==
                         decode_steer_uop_s1[i].src[k].index)
@@ -92,7 +93,7 @@ module grt_steer_checker
       end
       for (int d = 0; d < NumDomains; d++) begin
         for (int p = 0; p < MapReadPorts; p++) begin
-          assert final (!(steer_rename_group_s1.lookup[d][p].bypass.group_hit &&
+          assert (!(steer_rename_group_s1.lookup[d][p].bypass.group_hit &&
                         steer_rename_group_s1.lookup[d][p].bypass.departed_hit))
           else $error("domain %0d port %0d has two bypass hits", d, p);
         end
@@ -103,6 +104,7 @@ module grt_steer_checker
 endmodule
 
 bind grt_rename grt_steer_checker u_grt_steer_checker (
+    .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .decode_steer_uop_s1  (decode_steer_uop_s1),
     .rename_steer_taken_s1(rename_taken_s1_q),
