@@ -1,0 +1,238 @@
+// Testbench environment
+
+class grt_tb_env;
+  grt_tb_knobs knobs;
+  grt_tb_test test;
+  grt_tb_ports ports;
+  grt_tb_random rng;
+  grt_tb_program stream;
+  grt_tb_decoder decoder;
+  grt_tb_model model;
+  grt_tb_dispatch dispatch;
+  grt_tb_exec exec;
+
+  int cycle;
+  bit done;
+
+  // Reset sequencing
+  bit in_reset;
+  int reset_left;
+  bit release_now;
+  int next_reset;
+  int first_after_reset;
+
+  // Statistics
+  int renamed;
+  int retired;
+  int redirects;
+  int flushes;
+  int resets;
+  int splits;
+  int stall_cycles[2];
+  int fp_only_stalls;
+  int checkpointless;
+  int retire_flushes;
+  int flush_with_redirect;
+  int wide_retire_redirects;
+  int reset_takes;
+  int last_retired;
+  int last_retire_cycle;
+  int throughput_renamed;
+
+  // Recovery to first correct-path take, 0 for a redirect and 1 for a flush
+  int recovery_cycle;
+  int recovery_kind;
+  int resume_max[2];
+  int resume_count[2];
+
+  function new(grt_tb_test test, grt_tb_knobs knobs);
+    this.test = test;
+    this.knobs = knobs;
+    ports = new();
+    rng = new(64'(knobs.seed) * 64'd13 + 64'd7);
+    stream = new(knobs);
+    decoder = new(this, knobs);
+    model = new(this, knobs);
+    dispatch = new(this, knobs);
+    exec = new(this, knobs);
+    grt_tb_log::test_name = knobs.test_name;
+    grt_tb_log::seed = knobs.seed;
+    in_reset = 1'b1;
+    reset_left = 3;
+    next_reset = knobs.reset_interval != 0 ? rng.range(knobs.reset_interval / 2, knobs.reset_interval * 3 / 2) : -1;
+    first_after_reset = -1;
+    recovery_cycle = -1;
+    restart();
+    test.setup(this);
+  endfunction
+
+  // Return every model to the reset state
+  function void restart();
+    stream.restart();
+    model.restart();
+    exec.restart();
+    dispatch.restart();
+    decoder.restart(cycle + 1);
+    recovery_cycle = -1;
+    last_retire_cycle = cycle;
+  endfunction
+
+  // Assert reset in mid-traffic at random times
+  function bit start_reset();
+    if (in_reset || next_reset < 0 || cycle < next_reset) return 1'b0;
+    grt_tb_log::cycle = cycle;
+    in_reset = 1'b1;
+    reset_left = rng.range(1, knobs.reset_cycles_max);
+    next_reset = cycle + rng.range(knobs.reset_interval / 2, knobs.reset_interval * 3 / 2);
+    resets++;
+    restart();
+    grt_tb_log::info($sformatf("reset asserted for %0d cycles", reset_left));
+    return 1'b1;
+  endfunction
+
+  function bit end_reset();
+    if (!release_now) return 1'b0;
+    release_now = 1'b0;
+    in_reset = 1'b0;
+    first_after_reset = cycle;
+    decoder.restart(cycle);
+    last_retire_cycle = cycle;
+    return 1'b1;
+  endfunction
+
+  function void drive();
+    grt_tb_log::cycle = cycle;
+    ports.clear();
+    if (in_reset) begin
+      if (knobs.reset_garbage) ports.randomize_inputs(rng);
+      return;
+    end
+    test.cycle(this);
+    dispatch.drive(ports, cycle);
+    exec.drive(ports, cycle);
+    if (ports.flush && !knobs.redirect_with_flush) ports.redirect = '0;
+    decoder.drive(ports, cycle);
+  endfunction
+
+  // Check valid and control outputs, since slot fields count only with their valid
+  function void check_reset_outputs();
+    bit slot_valid = 1'b0;
+    foreach (ports.dispatch_uop[slot]) slot_valid |= ports.dispatch_uop[slot].valid;
+    if (ports.decode_ready || ports.take != '0 || ports.advance || ports.kill || ports.dispatch_valid ||
+        slot_valid || ports.stall != '0)
+      grt_tb_log::error($sformatf("output high while rst_ni is low (ready %b take %b advance %b kill %b valid %b uop %0d bits set, stall %b)",
+                                  ports.decode_ready, ports.take, ports.advance, ports.kill, ports.dispatch_valid,
+                                  $countones(ports.dispatch_uop), ports.stall));
+  endfunction
+
+  function void process();
+    bit recovery;
+    if (in_reset) begin
+      check_reset_outputs();
+      reset_left--;
+      if (reset_left == 0) release_now = 1'b1;
+      cycle++;
+      return;
+    end
+    recovery = ports.flush || ports.redirect.valid;
+
+    // Check the outputs of this cycle
+    dispatch.present(ports, cycle);
+    model.snapshot();
+    decoder.check(ports, cycle, recovery, model.free_checkpoints(), dispatch.stage2.size() == 0 || ports.advance);
+    dispatch.check_stage(ports, recovery);
+    if (cycle == first_after_reset) begin
+      if (ports.take == '0) grt_tb_log::error("group offered in the first cycle after reset was not taken");
+      reset_takes++;
+    end
+    measure_resume();
+
+    // Apply this cycle's events
+    exec.apply(cycle);
+    dispatch.retire(cycle);
+    dispatch.update(ports, recovery);
+    decoder.update(ports, recovery);
+    if (ports.flush) recover_flush();
+    else if (ports.redirect.valid) recover_redirect();
+    exec.step(cycle);
+    model.end_cycle(cycle);
+
+    watchdog();
+    if (cycle == knobs.throughput_start) throughput_renamed = renamed;
+    if (knobs.progress_interval != 0 && cycle % knobs.progress_interval == 0 && cycle != 0)
+      grt_tb_log::info($sformatf("renamed %0d retired %0d redirects %0d flushes %0d resets %0d",
+                                 renamed, retired, redirects, flushes, resets));
+    cycle++;
+    if (cycle >= knobs.cycles) done = 1'b1;
+  endfunction
+
+  function void recover_flush();
+    flushes++;
+    if (ports.redirect.valid) flush_with_redirect++;
+    dispatch.squash_younger(-1);
+    exec.squash();
+    model.flush(cycle);
+    decoder.withdraw(dispatch.flush_resume_pos, cycle);
+    decoder.hold_until = cycle + 2;
+    recovery_cycle = cycle;
+    recovery_kind = 1;
+  endfunction
+
+  function void recover_redirect();
+    grt_tb_uop branch;
+    branch = exec.redirect_branch;
+    redirects++;
+    if (dispatch.retiring.size() == RetireWidth && decoder.offered) wide_retire_redirects++;
+    branch.resolved = 1'b1;
+    dispatch.squash_younger(branch.uid);
+    exec.squash();
+    model.redirect(branch, dispatch.rob);
+    decoder.withdraw(branch.inst.pos + 1, cycle);
+    recovery_cycle = cycle;
+    recovery_kind = 0;
+  endfunction
+
+  function void measure_resume();
+    if (recovery_cycle < 0 || ports.take == '0) return;
+    if (cycle - recovery_cycle > resume_max[recovery_kind]) resume_max[recovery_kind] = cycle - recovery_cycle;
+    resume_count[recovery_kind]++;
+    recovery_cycle = -1;
+  endfunction
+
+  function void watchdog();
+    if (retired != last_retired || !(dispatch.busy() || decoder.group.size() != 0)) begin
+      last_retired = retired;
+      last_retire_cycle = cycle;
+    end else if (cycle - last_retire_cycle >= knobs.watchdog_cycles) begin
+      grt_tb_log::error($sformatf("watchdog: nothing retired for %0d cycles (reorder buffer %0d, S2 %0d)",
+                                  knobs.watchdog_cycles, dispatch.rob.size(), dispatch.stage2.size()));
+    end
+  endfunction
+
+  function real throughput();
+    return real'(renamed - throughput_renamed) / real'(cycle - knobs.throughput_start);
+  endfunction
+
+  // Check that the test saw the events it was built for
+  function void finish();
+    grt_tb_log::info($sformatf("renamed %0d retired %0d redirects %0d flushes %0d resets %0d splits %0d",
+                               renamed, retired, redirects, flushes, resets, splits));
+    grt_tb_log::info($sformatf("stall cycles integer %0d floating point %0d (floating point only %0d)",
+                               stall_cycles[0], stall_cycles[1], fp_only_stalls));
+    grt_tb_log::info($sformatf("branches without checkpoint %0d, mispredicts flushed at retirement %0d",
+                               checkpointless, retire_flushes));
+    grt_tb_log::info($sformatf("flushes with a redirect %0d, redirects with eight retirements and a group %0d",
+                               flush_with_redirect, wide_retire_redirects));
+    grt_tb_log::info($sformatf("reorder buffer full in %0d cycles", dispatch.full_cycles));
+    if (retired == 0) grt_tb_log::error("nothing retired");
+    if (redirects < knobs.min_redirects) grt_tb_log::error($sformatf("only %0d redirects", redirects));
+    if (flushes < knobs.min_flushes) grt_tb_log::error($sformatf("only %0d flushes", flushes));
+    if (splits < knobs.min_splits) grt_tb_log::error($sformatf("only %0d split groups", splits));
+    if (fp_only_stalls < knobs.min_fp_stalls)
+      grt_tb_log::error($sformatf("floating-point free list ran dry in only %0d cycles", fp_only_stalls));
+    if (resets < knobs.min_resets) grt_tb_log::error($sformatf("only %0d resets", resets));
+    if (knobs.min_resets != 0) grt_tb_log::info($sformatf("groups taken in the first cycle after reset: %0d", reset_takes));
+    test.finish(this);
+    $display("PASS %s seed %0d", knobs.test_name, knobs.seed);
+  endfunction
+endclass

@@ -1,0 +1,70 @@
+// Test knobs
+
+class grt_tb_knobs;
+  string test_name = "random_int";
+  int unsigned seed = 1;
+  int cycles = 20000;
+  int progress_interval = 2000;
+  int watchdog_cycles = 5000;
+
+  // Decoder
+  int group_size_weight[$] = '{1, 1, 1, 2, 3, 12};
+  int bubble_rate = 40;
+  bit junk_invalid_slots = 1'b1;
+  int mispredict_rate = 40;
+
+  // Stream mix, indexed by grt_tb_kind_e
+  int mix_weight[$] = '{40, 12, 8, 0, 0, 0, 0, 0, 4, 15, 2, 2};
+  int int_source_weight[$] = '{1, 5, 4};
+  int x0_source_rate = 40;
+  int x0_dest_rate = 30;
+  int hot_register_rate = 500;
+  int fma_burst_rate = 0;
+
+  // Dispatch and reorder buffer
+  int rob_entries = 256;
+  int dispatch_ready_rate = 850;
+  int retire_min = 1;
+  int retire_max = RetireWidth;
+  int retire_idle_rate = 100;
+  int exception_rate = 2;
+
+  // Execution and branch unit
+  int latency_min = 1;
+  int latency_max = 20;
+  int wakeup_stall_rate = 100;
+  int resolve_stall_rate = 100;
+  bit redirect_with_flush = 1'b1;
+
+  // Reset in traffic, 0 for none
+  int reset_interval = 0;
+  int reset_cycles_max = 4;
+  bit reset_garbage = 1'b0;
+
+  // Checks that can be relaxed by a directed test
+  bit check_tag_order = 1'b1;
+  bit check_take_stall = 1'b1;
+  bit elimination_built = 1'b0;
+
+  // Minimum event counts for the test to count
+  int min_redirects = 0;
+  int min_flushes = 0;
+  int min_splits = 0;
+  int min_fp_stalls = 0;
+  int min_resets = 0;
+
+  // Measurements
+  int throughput_start = -1;
+  real throughput_min = 0.0;
+  int redirect_resume_max = 0;
+  int flush_resume_max = 0;
+
+  // Set a mix weight by kind
+  function void weight(grt_tb_kind_e kind, int value);
+    mix_weight[kind] = value;
+  endfunction
+
+  function void clear_mix();
+    foreach (mix_weight[i]) mix_weight[i] = 0;
+  endfunction
+endclass

@@ -1,0 +1,19 @@
+// Gorget-RAT testbench package
+
+package grt_tb_pkg;
+  import grt_pkg::*;
+
+  typedef class grt_tb_test;
+
+  `include "grt_tb_util.svh"
+  `include "grt_tb_knobs.svh"
+  `include "grt_tb_uop.svh"
+  `include "grt_tb_program.svh"
+  `include "grt_tb_decoder.svh"
+  `include "grt_tb_model.svh"
+  `include "grt_tb_dispatch.svh"
+  `include "grt_tb_exec.svh"
+  `include "grt_tb_env.svh"
+  `include "grt_tb_tests.svh"
+  `include "grt_tb_directed.svh"
+endpackage

@@ -1,0 +1,224 @@
+// Micro-op stream and architectural model
+
+class grt_tb_program;
+  grt_tb_knobs knobs;
+  grt_tb_random rng;
+  int epoch;
+  bit [63:0] initial_value[2][32];
+  bit [63:0] arch[2][32];
+  grt_tb_inst entries[$];
+  int base;
+  int burst;
+  grt_tb_inst script[$];
+
+  function new(grt_tb_knobs knobs);
+    this.knobs = knobs;
+    rng = new(64'(knobs.seed) * 64'd1000003 + 64'd11);
+  endfunction
+
+  // Restart the architectural state from fresh register values
+  function void restart();
+    epoch++;
+    for (int d = 0; d < 2; d++)
+      for (int r = 0; r < 32; r++) begin
+        initial_value[d][r] = (d == 0 && r == 0) ? 64'd0 : grt_tb_mix({32'(epoch), 16'(d), 16'(r)});
+        arch[d][r] = initial_value[d][r];
+      end
+    entries.delete();
+    base = 0;
+    burst = 0;
+  endfunction
+
+  // Return the correct-path micro-op at a position, generating it in order
+  function grt_tb_inst at(int pos);
+    grt_tb_inst inst;
+    while (base + entries.size() <= pos) begin
+      inst = script.size() != 0 ? script.pop_front() : make_random();
+      inst.pos = base + entries.size();
+      inst.hash_id = grt_tb_mix({32'(epoch), 32'(inst.pos)});
+      execute(inst);
+      entries.push_back(inst);
+    end
+    return entries[pos - base];
+  endfunction
+
+  function void release_before(int pos);
+    while (entries.size() != 0 && base < pos) begin
+      void'(entries.pop_front());
+      base++;
+    end
+  endfunction
+
+  function grt_tb_inst make_wrong_path(int uid);
+    grt_tb_inst inst;
+    inst = make_random();
+    inst.hash_id = grt_tb_mix(~64'(uid));
+    return inst;
+  endfunction
+
+  // Execute in program order
+  function void execute(grt_tb_inst inst);
+    grt_operand_t operand;
+    for (int k = 0; k < NumSources; k++) begin
+      operand = inst.decode.src[k];
+      inst.source_value[k] = grt_tb_renamed(operand) ? arch[int'(operand.domain)][operand.index] : 64'd0;
+    end
+    inst.result = inst.compute(inst.source_value);
+    operand = inst.decode.dest;
+    if (grt_tb_renamed(operand)) arch[int'(operand.domain)][operand.index] = inst.result;
+  endfunction
+
+  // Pick registers, often from a small hot set to build dependencies
+  function int pick_register(grt_domain_e domain);
+    int first;
+    first = domain == GRT_DOMAIN_INT ? 1 : 0;
+    if (rng.chance(knobs.hot_register_rate)) return rng.range(first, first + 5);
+    return rng.range(first, 31);
+  endfunction
+
+  function int int_source();
+    if (rng.chance(knobs.x0_source_rate)) return 0;
+    return pick_register(GRT_DOMAIN_INT);
+  endfunction
+
+  function int int_dest();
+    if (rng.chance(knobs.x0_dest_rate)) return 0;
+    return pick_register(GRT_DOMAIN_INT);
+  endfunction
+
+  function grt_tb_inst make_random();
+    grt_tb_inst inst;
+    grt_tb_kind_e kind;
+    int count;
+    int variant;
+    int index;
+    inst = new();
+    inst.decode = '0;
+    inst.decode.valid = 1'b1;
+
+    // Choose the kind
+    if (burst == 0 && knobs.fma_burst_rate != 0 && rng.chance(knobs.fma_burst_rate)) burst = rng.range(4, 9);
+    if (burst != 0) begin
+      burst--;
+      kind = GRT_TB_FMA;
+    end else begin
+      kind = grt_tb_kind_e'(rng.pick(knobs.mix_weight));
+    end
+
+    // Fill the operands
+    case (kind)
+      GRT_TB_ALU: begin
+        count = rng.pick(knobs.int_source_weight);
+        inst.name = count == 0 ? "lui" : count == 1 ? "addi" : "add";
+        inst.set_dest(GRT_DOMAIN_INT, int_dest());
+        for (int k = 0; k < count; k++) inst.set_source(k, GRT_DOMAIN_INT, int_source());
+      end
+      GRT_TB_LOAD: begin
+        inst.name = "ld";
+        inst.decode.memory = 1'b1;
+        inst.set_dest(GRT_DOMAIN_INT, int_dest());
+        inst.set_source(0, GRT_DOMAIN_INT, int_source());
+      end
+      GRT_TB_STORE: begin
+        inst.name = "sd";
+        inst.decode.memory = 1'b1;
+        inst.set_source(0, GRT_DOMAIN_INT, int_source());
+        inst.set_source(1, GRT_DOMAIN_INT, int_source());
+      end
+      GRT_TB_FP_LOAD: begin
+        inst.name = "fld";
+        inst.decode.memory = 1'b1;
+        inst.set_dest(GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+        inst.set_source(0, GRT_DOMAIN_INT, int_source());
+      end
+      GRT_TB_FP_STORE: begin
+        inst.name = "fsd";
+        inst.decode.memory = 1'b1;
+        inst.set_source(0, GRT_DOMAIN_INT, int_source());
+        inst.set_source(1, GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+      end
+      GRT_TB_FP_ARITH: begin
+        count = rng.range(1, 2);
+        inst.name = count == 1 ? "fsqrt.d" : "fadd.d";
+        inst.set_dest(GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+        for (int k = 0; k < count; k++) inst.set_source(k, GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+      end
+      GRT_TB_FMA: begin
+        inst.name = "fmadd.d";
+        inst.set_dest(GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+        for (int k = 0; k < 3; k++) inst.set_source(k, GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+      end
+      GRT_TB_CROSS: begin
+        variant = rng.range(0, 4);
+        case (variant)
+          0: inst.name = "fmv.x.d";
+          1: inst.name = "fmv.d.x";
+          2: inst.name = "fcvt.l.d";
+          3: inst.name = "fcvt.d.l";
+          default: inst.name = "flt.d";
+        endcase
+        if (variant == 1 || variant == 3) begin
+          inst.set_dest(GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+          inst.set_source(0, GRT_DOMAIN_INT, int_source());
+        end else begin
+          inst.set_dest(GRT_DOMAIN_INT, int_dest());
+          inst.set_source(0, GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+          if (variant == 4) inst.set_source(1, GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+        end
+      end
+      GRT_TB_MOVE: begin
+        variant = rng.range(0, 5);
+        inst.decode.move = 1'b1;
+        inst.copy = 1'b1;
+        case (variant)
+          0, 1: begin
+            inst.name = "mv";
+            inst.set_dest(GRT_DOMAIN_INT, pick_register(GRT_DOMAIN_INT));
+            inst.set_source(0, GRT_DOMAIN_INT, pick_register(GRT_DOMAIN_INT));
+          end
+          2: begin
+            inst.name = "li";
+            inst.set_dest(GRT_DOMAIN_INT, pick_register(GRT_DOMAIN_INT));
+            inst.set_source(0, GRT_DOMAIN_INT, 0);
+          end
+          3: begin
+            inst.name = "addi x0";
+            inst.set_dest(GRT_DOMAIN_INT, 0);
+            inst.set_source(0, GRT_DOMAIN_INT, pick_register(GRT_DOMAIN_INT));
+          end
+          4: begin
+            index = pick_register(GRT_DOMAIN_INT);
+            inst.name = "mv self";
+            inst.set_dest(GRT_DOMAIN_INT, index);
+            inst.set_source(0, GRT_DOMAIN_INT, index);
+          end
+          default: begin
+            index = pick_register(GRT_DOMAIN_FP);
+            inst.name = "fmv.d";
+            inst.set_dest(GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+            inst.set_source(0, GRT_DOMAIN_FP, index);
+            inst.set_source(1, GRT_DOMAIN_FP, index);
+          end
+        endcase
+      end
+      GRT_TB_BRANCH: begin
+        inst.name = "beq";
+        inst.decode.branch = GRT_BRANCH_COND;
+        inst.set_source(0, GRT_DOMAIN_INT, int_source());
+        inst.set_source(1, GRT_DOMAIN_INT, int_source());
+      end
+      GRT_TB_JAL: begin
+        inst.name = "jal";
+        inst.decode.branch = GRT_BRANCH_JAL;
+        inst.set_dest(GRT_DOMAIN_INT, rng.chance(700) ? 1 : 0);
+      end
+      default: begin
+        inst.name = "jalr";
+        inst.decode.branch = GRT_BRANCH_JALR;
+        inst.set_source(0, GRT_DOMAIN_INT, rng.chance(500) ? 1 : int_source());
+        inst.set_dest(GRT_DOMAIN_INT, rng.chance(500) ? 0 : 1);
+      end
+    endcase
+    return inst;
+  endfunction
+endclass

@@ -1,0 +1,181 @@
+// Tests
+
+class grt_tb_test;
+  // Set the knobs before the components are built
+  virtual function void configure(grt_tb_knobs knobs);
+  endfunction
+
+  // Load scripts once the components exist
+  virtual function void setup(grt_tb_env env);
+  endfunction
+
+  // Run before the inputs of every cycle are driven
+  virtual function void cycle(grt_tb_env env);
+  endfunction
+
+  // Check measurements at the end
+  virtual function void finish(grt_tb_env env);
+  endfunction
+endclass
+
+class grt_tb_random_int extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 1;
+    knobs.cycles = 20000;
+    knobs.min_redirects = 20;
+    knobs.min_flushes = 20;
+  endfunction
+endclass
+
+class grt_tb_random_mix extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 2;
+    knobs.cycles = 20000;
+    knobs.mix_weight = '{25, 8, 5, 5, 3, 8, 6, 8, 6, 12, 2, 2};
+    knobs.fma_burst_rate = 15;
+    knobs.min_redirects = 20;
+    knobs.min_flushes = 20;
+    knobs.min_splits = 50;
+  endfunction
+endclass
+
+class grt_tb_random_fp extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 3;
+    knobs.cycles = 20000;
+    knobs.mix_weight = '{4, 2, 1, 8, 3, 25, 30, 5, 4, 5, 0, 0};
+    knobs.fma_burst_rate = 10;
+    knobs.latency_min = 4;
+    knobs.latency_max = 20;
+    knobs.retire_max = 4;
+    knobs.retire_idle_rate = 300;
+    knobs.min_redirects = 5;
+    knobs.min_flushes = 5;
+    knobs.min_fp_stalls = 200;
+  endfunction
+endclass
+
+class grt_tb_random_reset extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 4;
+    knobs.cycles = 20000;
+    knobs.mix_weight = '{25, 8, 5, 5, 3, 8, 6, 8, 6, 12, 2, 2};
+    knobs.fma_burst_rate = 10;
+    knobs.reset_interval = 1200;
+    knobs.reset_cycles_max = 5;
+    knobs.reset_garbage = 1'b1;
+    knobs.min_resets = 10;
+    knobs.min_redirects = 10;
+    knobs.min_flushes = 10;
+  endfunction
+endclass
+
+class grt_tb_perf_int extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 5;
+    knobs.cycles = 12000;
+    knobs.group_size_weight = '{0, 0, 0, 0, 0, 1};
+    knobs.bubble_rate = 0;
+    knobs.mix_weight = '{48, 22, 10, 0, 0, 0, 0, 0, 3, 15, 1, 1};
+    knobs.int_source_weight = '{1, 6, 4};
+    knobs.x0_source_rate = 20;
+    knobs.x0_dest_rate = 5;
+    knobs.hot_register_rate = 200;
+    knobs.mispredict_rate = 0;
+    knobs.exception_rate = 0;
+    knobs.dispatch_ready_rate = 1000;
+    knobs.retire_idle_rate = 0;
+    knobs.retire_min = RetireWidth;
+    knobs.latency_min = 1;
+    knobs.latency_max = 4;
+    knobs.wakeup_stall_rate = 0;
+    knobs.resolve_stall_rate = 0;
+    knobs.throughput_start = 1000;
+    knobs.throughput_min = 5.7;
+  endfunction
+
+  virtual function void finish(grt_tb_env env);
+    real measured;
+    measured = env.throughput();
+    $display("throughput %.3f uops/cycle over %0d cycles", measured, env.cycle - env.knobs.throughput_start);
+    if (measured < env.knobs.throughput_min)
+      grt_tb_log::error($sformatf("throughput %.3f is below %.1f", measured, env.knobs.throughput_min));
+  endfunction
+endclass
+
+class grt_tb_perf_redirect extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 6;
+    knobs.cycles = 20000;
+    knobs.bubble_rate = 0;
+    knobs.mispredict_rate = 150;
+    knobs.exception_rate = 5;
+    knobs.dispatch_ready_rate = 1000;
+    knobs.latency_max = 8;
+    knobs.redirect_resume_max = 2;
+    knobs.flush_resume_max = 3;
+    knobs.min_redirects = 100;
+    knobs.min_flushes = 50;
+  endfunction
+
+  virtual function void finish(grt_tb_env env);
+    $display("redirect resume %0d cycles (%0d redirects measured)", env.resume_max[0], env.resume_count[0]);
+    $display("flush resume %0d cycles (%0d flushes measured)", env.resume_max[1], env.resume_count[1]);
+    if (env.resume_count[0] == 0 || env.resume_count[1] == 0) grt_tb_log::error("no recovery was measured");
+    if (env.resume_max[0] > env.knobs.redirect_resume_max)
+      grt_tb_log::error($sformatf("redirect resume %0d cycles is above %0d", env.resume_max[0],
+                                  env.knobs.redirect_resume_max));
+    if (env.resume_max[1] > env.knobs.flush_resume_max)
+      grt_tb_log::error($sformatf("flush resume %0d cycles is above %0d", env.resume_max[1],
+                                  env.knobs.flush_resume_max));
+  endfunction
+endclass
+
+// Build a test by name, with its default seed unless one is given
+function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit seed_given);
+  grt_tb_random_int random_int;
+  grt_tb_random_mix random_mix;
+  grt_tb_random_fp random_fp;
+  grt_tb_random_reset random_reset;
+  grt_tb_perf_int perf_int;
+  grt_tb_perf_redirect perf_redirect;
+  grt_tb_test test;
+  grt_tb_knobs knobs;
+  grt_tb_env env;
+  case (name)
+    "random_int": begin
+      random_int = new();
+      test = random_int;
+    end
+    "random_mix": begin
+      random_mix = new();
+      test = random_mix;
+    end
+    "random_fp": begin
+      random_fp = new();
+      test = random_fp;
+    end
+    "random_reset": begin
+      random_reset = new();
+      test = random_reset;
+    end
+    "perf_int": begin
+      perf_int = new();
+      test = perf_int;
+    end
+    "perf_redirect": begin
+      perf_redirect = new();
+      test = perf_redirect;
+    end
+    default: begin
+      test = grt_tb_directed_test(name);
+      if (test == null) return null;
+    end
+  endcase
+  knobs = new();
+  test.configure(knobs);
+  knobs.test_name = name;
+  if (seed_given) knobs.seed = seed;
+  env = new(test, knobs);
+  return env;
+endfunction
