@@ -1,0 +1,106 @@
+#!/usr/bin/env bash
+# Run deliberate test bugs
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=${1:?usage: grt_mutant_run.sh TABLE [ID]}
+jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
+limit=${MUTANT_TIMEOUT:-300}
+[ "$jobs" -ge 1 ] || jobs=1
+export MUTANT_TIMEOUT=$limit
+mkdir -p build/logs build/results/mutants
+
+# Run a test on the unchanged tree unless make test has already run it
+baseline() {
+  [ -f "build/results/test/$1" ] || make -f "$root/Makefile" --no-print-directory "test-$1" > /dev/null 2>&1
+}
+
+# Replace the old text once on its line
+apply_fault() {
+  python3 - "$@" <<'EOF'
+import sys
+
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+with open(path) as source:
+    lines = source.readlines()
+if not 0 < number <= len(lines) or old not in lines[number - 1]:
+    sys.exit(1)
+lines[number - 1] = lines[number - 1].replace(old, new, 1)
+with open(path, "w") as source:
+    source.writelines(lines)
+EOF
+}
+
+# Apply one row to a copy of rtl/ and dv/, then build and run its test
+run_one() {
+  local id=$1 row file line old new test note dir log status verdict
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  file=$(cut -f2 <<< "$row")
+  line=$(cut -f3 <<< "$row")
+  old=$(cut -f5 <<< "$row")
+  new=$(cut -f6 <<< "$row")
+  test=$(cut -f7 <<< "$row")
+  note=$(cut -f8 <<< "$row")
+  dir=build/mutants/$id
+  log=build/logs/mutant.$id.log
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv "$dir"/
+
+  if [ "$(cat "build/results/test/$test" 2>/dev/null)" != PASS ]; then
+    verdict="FAIL test does not pass unmutated"
+    echo "$test does not pass without the mutant, see build/logs/$test.log" > "$log"
+  elif ! apply_fault "$dir/$file" "$line" "$old" "$new"; then
+    verdict="FAIL old text not on line"
+    echo "'$old' not found on $file:$line" > "$log"
+  else
+    # Build and run the test in the copy
+    make -C "$dir" -f "$root/Makefile" --no-print-directory JOBS=2 TEST_TIMEOUT="$limit" \
+      KNOWN_ISSUES= "test-$test" > "$log" 2>&1
+    cat "$dir/build/logs/$test.log" >> "$log" 2>/dev/null
+    status=$(cat "$dir/build/results/test/$test" 2>/dev/null || echo "FAIL no result")
+    case $status in
+      PASS) if [[ $note == waived:* ]]; then verdict="PASS survived, $note"; else verdict="FAIL survived"; fi ;;
+      "FAIL not built") verdict="FAIL build error" ;;
+      "FAIL timeout"*) verdict="FAIL timeout" ;;
+      "FAIL no result") verdict="FAIL no result" ;;
+      *) verdict="PASS killed" ;;
+    esac
+    rm -rf "$dir/build"
+  fi
+
+  # Record and report
+  echo "$verdict" > "build/results/mutants/mutant.$id"
+  printf '%-6s mutant %s %s:%s %s -> %s (%s: %s)\n' "${verdict%% *}" "$id" "$file" "$line" \
+    "'$old'" "'$new'" "$test" "${verdict#* }"
+}
+
+if [ $# -ge 2 ]; then
+  baseline "$(awk -F'\t' -v id="$2" '$1 == id { print $7 }' "$table")"
+  run_one "$2"
+  exit 0
+fi
+
+# Check the table
+ids=$(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1 }' "$table")
+if [ -z "$ids" ]; then
+  echo "no mutants in $table"
+  exit 0
+fi
+waived=$(awk -F'\t' '$1 ~ /^[0-9]+$/ && $8 ~ /^waived:/' "$table" | wc -l)
+if [ "$waived" -gt 2 ]; then
+  echo "FAIL   $waived waived mutants in $table, at most 2 are allowed"
+  echo "FAIL $waived waived" > build/results/mutants/waivers
+fi
+
+# Run every row in parallel
+for test in $(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $7 }' "$table" | sort -u); do
+  baseline "$test"
+done
+echo "running $(wc -w <<< "$ids") mutants, $jobs at a time"
+xargs -P "$jobs" -I{} "$0" "$table" {} <<< "$ids"
+
+# Summarize
+for id in $ids; do
+  cut -d' ' -f2- "build/results/mutants/mutant.$id" 2>/dev/null || echo "no result"
+done | sed 's/, waived:.*/, waived/' | sort | uniq -c | sed 's/^ */mutants: /'

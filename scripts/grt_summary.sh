@@ -1,0 +1,26 @@
+#!/usr/bin/env bash
+# Count recorded check results
+set -u
+
+# Count every result when no group is given
+group=${1:-}
+dir=build/results${group:+/$group}
+label=${group:+$group: }
+passed=0
+failed=0
+known=0
+
+# Count results
+while IFS= read -r file; do
+  read -r status < "$file"
+  case $status in
+    PASS*) passed=$((passed + 1)) ;;
+    KNOWN*) known=$((known + 1)); echo "known issue: ${file#build/results/} (${status#KNOWN })" ;;
+    *) failed=$((failed + 1)); echo "failed: ${file#build/results/} (${status#FAIL })" ;;
+  esac
+done < <(find "$dir" -type f 2>/dev/null | sort)
+
+# Report
+[ $known -eq 0 ] || echo "${label}$known known issues, not counted"
+echo "${label}$passed passed, $failed failed"
+[ $failed -eq 0 ]
