@@ -23,8 +23,13 @@ import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 with open(path) as source:
     lines = source.readlines()
+
+# Follow the line when edits above it have moved it, as long as the old text is unique
 if not 0 < number <= len(lines) or old not in lines[number - 1]:
-    sys.exit(1)
+    matches = [index + 1 for index, line in enumerate(lines) if old in line]
+    if len(matches) != 1:
+        sys.exit(1)
+    number = matches[0]
 lines[number - 1] = lines[number - 1].replace(old, new, 1)
 with open(path, "w") as source:
     source.writelines(lines)
