@@ -354,7 +354,7 @@ Reset
 While ``rst_ni`` is low every valid, ready, take, advance, kill and status output is low and no input is sampled.
 The fields of a slot of ``rename_dispatch_uop_s3`` other than ``valid`` are defined only while that slot's ``valid`` is high, in reset and out of it.
 Reset empties the pipeline, maps every register to its reset tag in the speculative and committed maps, fills every free list with the remaining tags in ascending order, marks every tag ready and releases every checkpoint.
-Decode ready is high in the first cycle after ``rst_ni`` rises, and the group offered in that cycle is taken.
+The group offered in the first cycle after ``rst_ni`` rises is taken in that cycle, whole unless it must be split.
 
 Same-cycle events
 -----------------

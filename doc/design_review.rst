@@ -1,0 +1,113 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through it.
+Every fault below was shown with its failing case, and the plan was fixed.
+The last column names the test or run that covers the fix.
+A row whose feature is not built yet names the test planned for it and says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - x5 maps to P7. Group A writes x5 and group B, right behind it, writes x5 again. B reads its old tag from the map in S1 before A has written it, so A and B both release P7 and A's new tag leaks. Two parts of a split group behave the same way.
+     - High
+     - Old-destination reads take the last-departed group's tag, like source reads.
+     - ``dir_back_to_back`` and the old-tag check of every random test
+   * - DR-2
+     - A writes x5 and leaves S2. B reads x5 and stalls in S2 on a free list or on dispatch. When B finally advances no group left at the previous edge, so B would use the stale map tag.
+     - High
+     - A last-departed register holds the departing group's destinations until the next group leaves S2, and wakeups keep its ready bits current.
+     - ``dir_stall_departed``
+   * - DR-3
+     - The integer list is empty with head and tail at the same position. A retirement pushes a tag into that position, and the next pop reads the window, which still holds the tag popped from there one lap earlier.
+     - High
+     - A push that lands in the window is written into the window as well.
+     - ``grt_free_tb`` test ``dry`` and ``dir_int_dry``
+   * - DR-4
+     - li a0, 0 matches the move pattern although x0 has no tag. The hint addi x0, a1, 0 raises a1's count with no mapping behind it, and mv a0, a0 both raises and releases one tag.
+     - High
+     - Only moves with rd and rs other than x0 and rd different from rs are candidates.
+     - planned ``dir_move_forms`` (elimination not built yet)
+   * - DR-5
+     - A wrong-path group of six FMAs is split. A redirect arrives while slots 4 and 5 wait. A decoder that holds the group lets them in as correct-path work, and one that drops it leaves a stale taken-slot record that drops slots of the next group.
+     - High
+     - The decoder withdraws the group on a redirect or flush without a transfer, rename clears its taken-slot record, and decode ready stays low until recovery has landed.
+     - ``dir_split_withdraw``, assertions ``a_kill_forgets`` and ``a_decode_hold``
+   * - DR-6
+     - A flush passes through retirement, so the committed-map copy lands a cycle late. A handler micro-op taken right after the flush reads a squashed tag, and a group leaving S2 in the flush cycle enters the window as live work.
+     - High
+     - A flush drops S1 and stops S2 in its own cycle, and decode ready stays low until the copy has landed (three cycles).
+     - ``dir_flush_resume``, ``perf_redirect``
+   * - DR-7
+     - A redirect releases a younger checkpoint, which is reallocated. A late correct resolution of the squashed branch then releases the new owner's checkpoint, and its recovery later restores the wrong state.
+     - High
+     - The branch unit sends no resolution or redirect for a squashed micro-op after the recovery cycle, and a bound assertion checks it at the port.
+     - assertions ``a_resolve_held`` and ``a_redirect_held`` in every top-level test
+   * - DR-8
+     - A walk is under way when an older branch without a checkpoint redirects. Restarting from the youngest entry walks entries twice, and ignoring the beat of that cycle never walks eight of them.
+     - High
+     - The beat of that cycle is applied and the reorder buffer carries on from the next unwalked entry. A checkpoint restore or a flush ends a walk.
+     - planned ``dir_walk_nested`` (walk not built yet)
+   * - DR-9
+     - Chained elimination decisions (mv a1, a0 behind addi a0, a0, 1 and so on) put a count read, an add and a compare per slot on the pop-index path, about 5.9 ns.
+     - High
+     - No decision waits on a tag computed in S2. Fresh roots count zero, map and last-departed roots are looked up from registered tags, and the group decides as one prefix.
+     - planned synthesis timing run (elimination not built yet)
+   * - DR-10
+     - With two checkpoints per group, throughput is 5.45 micro-ops per cycle at 20% branch density, and a search loop with three branches per group renames 3.0 per cycle.
+     - High
+     - Three checkpoint allocations per group, a split only before a fourth checkpointed branch, and none for jal.
+     - ``dir_branch_dense``, ``perf_int``
+   * - DR-11
+     - The maps have 18 read ports per domain against the 12 of the requirements.
+     - Medium
+     - No change. The 12 source ports match the requirements. Six further ports read old destinations, which the walk restores and retirement releases. Sharing the 12 ports would split an average integer group (8.4 source and 3.4 destination lookups) often enough to miss 5.7 micro-ops per cycle.
+     - ``perf_int``
+   * - DR-12
+     - One-cycle retirement chains eight count updates of one tag after a count read, then compaction and the bank write, about 5.3 ns. Popping the elimination queue one edge before the count rises lets S2 see a count one too low.
+     - High
+     - Registered inputs, a closed-form release decision and two stages. The first writes committed maps and counts and pops the queue on one edge, the second pushes.
+     - two stages covered by every random test, timing by the planned synthesis run
+   * - DR-13
+     - In the FP domain S1 holds classification, an 18-operand prefix count, the 18-to-12 crossbar, the map read and a 192:1 ready read, about 3.2 ns.
+     - Medium
+     - Ready bits are read in S2 from the registered map tags, and the integer domain uses fixed ports.
+     - planned synthesis timing run
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - x1, x4 and x7 map to one tag with a committed count of 2. One group holds mv x5, x1 and mv x6, x4. Roots identified by register see two roots with a count of 2 each, so both moves are eliminated and the 2-bit count wraps to 0.
+     - High
+     - Roots read from the map or from the last-departed group are the same root when their registered tags are equal, whatever their registers.
+     - planned ``dir_shared_root`` (elimination not built yet)
+   * - DR-15
+     - The reorder buffer is full and its youngest entry is a branch without a checkpoint. It mispredicts, so nothing is squashed and no walk beat ever comes. A walk that ends on a marked beat hangs, and one that ends on the first empty cycle resumes on a half-restored map when the reorder buffer pauses.
+     - High
+     - A walk-done input independent of the entry valid bits, raised with the final beat or in the cycle after the redirect when nothing is squashed. A new redirect in the same cycle overrides it.
+     - port ``rob_rename_walk_done_wk``, planned ``dir_walk_empty`` (walk not built yet)
+   * - DR-16
+     - A group of six FMAs is split. Slots 0 to 3 leave S2 before the decode transfer of slots 4 and 5 completes, so a dispatch stage that captures payload on the transfer pairs the early tags with the wrong payload.
+     - High
+     - The block reports the slots it takes in each cycle, the S2 advance and the kill, and dispatch captures payload on these.
+     - ``dir_split_payload``, and the dispatch model of every top-level test

@@ -1,0 +1,97 @@
+# Gorget-RAT
+
+Gorget-RAT is a register rename unit for a six-wide RV64GCV out-of-order core.
+It renames up to six micro-ops per cycle into separate integer and floating-point domains, keeps eight branch checkpoints shared by both domains, and reclaims up to eight retirements per cycle.
+It is written in SystemVerilog for one core clock of 320 MHz on ASAP7.
+
+```
+              decode group (6 micro-ops, valid/ready, take mask)
+                               |
+   S1   +----------------------v------------------------+
+        | grt_steer: domains, x0, port assignment,      |
+        | in-group and last-departed bypass, group split |
+        +------+------------------------------+---------+
+               | 12 + 6 reads                 | 12 + 6 reads
+        +------v-------+               +------v-------+
+        | grt_imap     |               | grt_fmap     |     checkpoints, committed maps
+        +------+-------+               +------+-------+
+   S2          |  grt_free (int)              |  grt_free (FP)     grt_recover
+               |  grt_busy (int)              |  grt_busy (FP)     (checkpoints, redirect,
+               +---------------+--------------+                     flush)
+                               |
+   S3                 output register ---------> dispatch (one cycle per group)
+
+   retirement (8 per cycle) --> grt_retire: R1 committed maps, R2 free-list pushes
+```
+
+## Features
+
+| Feature | State |
+|---|---|
+| Six micro-ops per cycle, two-stage rename (map read and bypass in S1, allocation and map write in S2) | built |
+| Integer domain: x1 to x31 onto 224 tags; FP domain: f0 to f31 onto 192 tags | built |
+| 12 source lookups per domain, integer on fixed ports, FP compacted, split past 12 | built |
+| In-group RAW and WAW resolution, last-departed register across groups and stalls | built |
+| Free lists with 6 pops and 8 pushes per cycle, per-domain stall status | built |
+| Ready bits with 6 wakeups per domain per cycle | built |
+| Eight checkpoints, up to three per group, restore of both domains in one cycle | built |
+| Exception flush from the committed maps | built |
+| Cross-domain moves and conversions flagged for the crossing path | built |
+| Move elimination with sharer counts | not built yet |
+| Walk recovery for branches renamed without a checkpoint | not built yet |
+| Vector build (third domain, four sources) | not built yet; the vector file list elaborates and lints but is not tested |
+
+The ports, timing and recovery rules are in [doc/interface.rst](doc/interface.rst).
+The design review and the test that covers each finding are in [doc/design_review.rst](doc/design_review.rst).
+Software sees no register of this block, so there is no register header.
+
+## Repository
+
+| Path | Contents |
+|---|---|
+| `rtl/` | RTL, file lists `grt_scalar.f` and `grt_vector.f`, bound checkers in `rtl/checkers/` listed in `grt_checkers.f`, lint waivers in `grt_lint.vlt` |
+| `dv/tb/` | top-level testbench with behavioral decoder, dispatch and reorder buffer, execution units, branch unit and reference model |
+| `dv/unit/` | unit testbench of the free list |
+| `dv/mutants/` | table of deliberate test bugs |
+| `doc/` | specification and design review |
+| `syn/` | Yosys scripts for elaboration checks and synthesis |
+| `scripts/` | check runner, summary and mutant scripts |
+
+## Running the checks
+
+The test command is
+
+```
+make ci
+```
+
+It runs `make lint`, `make test`, `make elab`, `make synth` and `make mutants` and ends with a line `N passed, N failed`.
+`bash .ci/run` installs what is missing and runs the same command.
+Each target can also be run alone.
+The tools are Verilator 5.052, slang, Yosys with its slang front end, and GNU make with Python 3.
+
+## Results
+
+Every figure below was measured on the scalar build by the make target named with it.
+
+| Measure | Target | Result | Target measured by |
+|---|---|---|---|
+| Micro-ops renamed per cycle, integer-like random stream, free tags available, dispatch always ready | at least 5.7 | 5.97 | `make test` (`tb.perf_int`) |
+| Micro-ops per cycle, search loop with three checkpointed branches per group | 6 | 6.00 | `make test` (`tb.dir_branch_dense`) |
+| Cycles from a redirect with a checkpoint to the first correct-path group taken | at most 2 | 1 | `make test` (`tb.perf_redirect`) |
+| Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
+| Flip-flop bits from the Yosys stat report (generic cells) | at most 14,000 | 10,652 | `make synth` |
+
+Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to generic Yosys cells and runs no timing analysis.
+
+## Known issues
+
+| Issue | Reason |
+|---|---|
+| Move elimination is not built | Every move is renamed as an ordinary micro-op and `eliminated` is never set. |
+| Walk recovery is not built | A redirect must carry a checkpoint. The reorder buffer must recover a mispredicted branch that has none by a flush when the branch retires, and the testbench does so. |
+| Vector build not tested | `rtl/grt_vector.f` elaborates and lints (`make lint-vector`) but has no tests, four-source steering of vector memory ops is untested, and vector tags are stored with eight bits. |
+| No timing, layout, coverage or formal results | ASAP7 synthesis with static timing, `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. |
+| Spike replay not built | No RISC-V program has been run through the block. |
+| Six of the block's 30 mutants are not drawn | They are kept for move elimination and the walk, which do not exist yet. |
+| Steering depth in the vector build | An estimate without placement puts the vector build's S1 steering at about 2.1 ns before the map read, which leaves little of the 3.125 ns cycle for the decoder's input delay. |
