@@ -434,7 +434,9 @@ Floating-point and vector sources take ports 0, 1, 2 and onward in slot and oper
 Maps
 ~~~~
 
-Each map reads ``lookup`` and the old destination of every slot in S1 and registers the tags when ``rename_map_load_s1`` is high.
+Each map has 12 source read ports and six further ports that read the old destination of every slot.
+The old tags are needed because retirement releases them and the walk restores them, and sharing the 12 source ports with these reads would split an average integer group (about 8.4 source and 3.4 destination lookups) often enough to miss 5.7 micro-ops per cycle.
+Each map reads ``lookup`` and the old destinations in S1 and registers the tags when ``rename_map_load_s1`` is high.
 In S2 it resolves every source and old tag from the bypass selects, using ``rename_map_dest_tag_s2`` for group hits and its last-departed register for departed hits.
 When ``rename_map_commit_s2`` is high it writes the youngest writers, loads the last-departed register with the group's tags in its domain, and writes each checkpoint in ``recover_map_checkpoint_s2`` as the map after the checkpoint's slot.
 ``recover_map_restore_ex`` copies a checkpoint into the map at the end of the cycle, and ``recover_map_flush_r2`` copies the committed map.
