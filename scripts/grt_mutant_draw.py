@@ -164,6 +164,7 @@ def main():
     parser.add_argument("count", type=int, help="rows to add")
     parser.add_argument("test", help="check name that must catch the faults, such as tb.random_int")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--lines", help="draw only from this range of lines, such as 250-330")
     args = parser.parse_args()
     args.file = os.path.normpath(args.file)
 
@@ -187,7 +188,12 @@ def main():
     quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
     chosen = []
     deferred = []
+    first, last = 1, len(lines)
+    if args.lines:
+        first, last = (int(value) for value in args.lines.split("-"))
     for number in shuffled_lines(args.file, len(lines)):
+        if not first <= number <= last:
+            continue
         text = code[number - 1]
         if (args.file, number) in taken or SKIPPED_LINE.match(text):
             continue
