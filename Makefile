@@ -21,6 +21,7 @@ TB_TESTS := random_int random_mix random_fp random_reset perf_int perf_redirect 
   dir_flush_resume dir_back_to_back dir_stall_departed dir_int_dry dir_split_withdraw \
   dir_checkpoint_reuse dir_branch_dense dir_split_payload
 FREE_TESTS := random dry reset recover
+MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
@@ -42,10 +43,11 @@ SLANG_WAIVERS := -Wno-useless-cast
 SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 
 LINT_BUILDS := scalar small checkers
-TEST_CHECKS := $(TB_TESTS:%=tb.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%)
+TEST_CHECKS := $(TB_TESTS:%=tb.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
+  $(MVELIM_TESTS:%=mvelim.%)
 
 .PHONY: all ci lint lint-vector test elab synth mutants clean
-.PHONY: build-tb build-free build-free_small synth-run
+.PHONY: build-tb build-free build-free_small build-mvelim synth-run
 
 all: ci
 
@@ -92,6 +94,9 @@ build-free:
 build-free_small:
 	@$(call build,free_tb_small,grt_free_tb,-GNumPhys=16 -GNumMapped=7 -f dv/unit/free.f)
 
+build-mvelim:
+	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
+
 # Tests
 run_test = $(CHECK) test $(1) --expect '^PASS $(3) seed $(SEED)( |$$)' --timeout $(TEST_TIMEOUT) -- \
   $(2) +test=$(3) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -109,6 +114,9 @@ test-free.%: build-free
 
 test-free_small.%: build-free_small
 	@$(call run_test,free_small.$*,build/free_tb_small/grt_free_tb,$*)
+
+test-mvelim.%: build-mvelim
+	@$(call run_test,mvelim.$*,build/mvelim_tb/grt_mvelim_tb,$*)
 
 # Elaboration
 elab:
@@ -152,4 +160,4 @@ mutants:
 	@$(SUMMARY) mutants $(SUMMARY_END)
 
 clean:
-	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/elab build/synth build/mutants
+	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants

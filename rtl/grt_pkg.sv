@@ -176,6 +176,7 @@ package grt_pkg;
     logic                        valid;
     logic                        checkpoint;
     logic                        move;
+    grt_port_t                   root_port;
     logic                        crossing;
     logic                        dest_valid;
     grt_domain_e                 dest_domain;
@@ -204,6 +205,14 @@ package grt_pkg;
     grt_reg_t index;
     grt_tag_t tag;
   } grt_map_write_t;
+
+  // Retiring destination of one domain in the first retirement stage
+  typedef struct packed {
+    logic     valid;
+    logic     eliminated;
+    grt_tag_t tag;
+    grt_tag_t old_tag;
+  } grt_release_t;
 
   // Compacted free-list push from the second retirement stage
   typedef struct packed {
