@@ -19,7 +19,10 @@ SUMMARY_END := $(if $(CONTINUE),|| true)
 TB_TESTS := random_int random_mix random_fp random_reset perf_int perf_redirect \
   dir_chain6 dir_redirect_retire dir_cross_move dir_fp_dry dir_reset dir_redirect_resume \
   dir_flush_resume dir_back_to_back dir_stall_departed dir_int_dry dir_split_withdraw \
-  dir_checkpoint_reuse dir_branch_dense dir_split_payload
+  dir_checkpoint_reuse dir_branch_dense dir_split_payload \
+  random_moves random_walk perf_walk dir_elim_saturate dir_elim_queue_full dir_move_forms \
+  dir_elim_consumer dir_shared_root dir_elim_retire_release dir_walk_full dir_walk_nested \
+  dir_walk_checkpoint dir_walk_flush dir_walk_empty
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 

@@ -256,7 +256,8 @@ Ready bits follow the wakeup port.
 A tag allocated in S2 is marked busy at the edge where its group leaves S2, and a wakeup in that same cycle for the same tag loses to the allocation.
 A source produced by an earlier slot of its own group part is reported not ready.
 
-Move elimination is specified in the move-elimination section below. In this release every move is renamed as an ordinary micro-op and ``eliminated`` is low.
+An eliminated move reports its source's tag as ``dest.tag``, and its ``src[0]`` carries the same tag.
+A source produced by an eliminated move of its own group part is ready exactly when that move's source is ready.
 
 Decode handshake and group splits
 ---------------------------------
@@ -322,10 +323,11 @@ A redirect without a checkpoint is recovered by a walk.
 From the cycle after the redirect the reorder buffer presents the squashed micro-ops on ``rob_rename_walk_wk``, youngest first and up to eight per cycle, every squashed entry exactly once.
 It raises ``rob_rename_walk_done_wk`` in the cycle of the final beat, or in the cycle after the redirect with no entry when nothing was squashed.
 Each beat is applied in the cycle it arrives: the old tags are written back into the maps (the oldest entry wins where one beat writes a register twice), each free-list head moves back by the beat's allocations in its domain, and the checkpoints of walked branches are released.
+A walked branch that resolved before the redirect may name a checkpoint that is already free or that a younger walked branch holds, and releasing it again is harmless because every branch renamed since is walked too.
 A redirect without a checkpoint for an older branch during a walk does not restart it. The beat of that cycle is applied, its done is ignored, and the reorder buffer continues from the next unwalked entry.
 A redirect with a checkpoint or a flush ends a walk.
-The walk is not built in this release (see the README's known issues).
-Until it is, a redirect must carry a checkpoint, and the reorder buffer recovers a mispredicted branch without one by a flush in the cycle in which that branch retires.
+Decode ready stays low from the redirect through the cycle with ``rob_rename_walk_done_wk``, and it can be high in the cycle after it.
+A walk of the 255 micro-ops behind a branch at the head of a full window therefore ends 32 cycles after the redirect.
 
 Retirement
 ----------
@@ -344,9 +346,16 @@ Cross-domain moves and conversions are never eliminated.
 An eliminated move maps its destination to the tag of its source and allocates nothing.
 Every physical tag has a 2-bit committed sharer count, and every domain keeps a queue of the source tags of eliminated moves that have not yet retired.
 A candidate is eliminated only while the committed count of its source tag, plus its entries in the queue, plus earlier eliminations of the same tag in the group, stays below 3 and the queue has room.
+It must also find room in the queue for itself and for every earlier candidate of its group.
 Otherwise it is renamed as an ordinary move that allocates and executes.
 Two moves whose sources read the same tag count against each other even when they name different registers, because the count belongs to the tag.
-Elimination is not built in this release.
+A move whose source is written by an earlier move of its group counts against the tag that the earlier move reads, so a chain of moves shares one count.
+
+When an eliminated move retires, its queue entry is removed and the committed count of its tag rises by one.
+When any micro-op retires, its old tag is freed only if the committed count of that tag, plus the increments of earlier eliminated moves of the same retirement group on that tag, minus the earlier releases of that tag in the group, is zero.
+Otherwise the count falls by one and the tag stays mapped.
+A checkpoint restore, a walk and a flush leave the counts exact: the queue returns to its length at the checkpoint, loses the walked eliminated moves, or is emptied.
+A retiring eliminated move advances no free-list head, because it popped no tag.
 
 Reset
 -----
@@ -408,6 +417,9 @@ The block is built from these units, each a module of its own.
    * - ``grt_free``
      - 1 per domain
      - free list, tag pops, stall status, checkpointed heads, committed head, pushes
+   * - ``grt_mvelim``
+     - integer and FP
+     - elimination decisions, elimination queue with checkpointed tails, committed sharer counts, release decisions
    * - ``grt_busy``
      - 1 per domain
      - ready bits, wakeups, allocation clears, last-departed ready bits
@@ -428,6 +440,7 @@ For each domain, ``lookup[d][p]`` names the register read on port *p*.
 Integer source *n* (0 or 1, in operand order) of slot *i* reads port 2\ *i* + *n*.
 Floating-point and vector sources take ports 0, 1, 2 and onward in slot and operand order.
 ``slot[i].src[k]`` gives the domain and port of source *k*.
+For an elimination candidate, ``root_port`` names the lookup port of the first source in its chain of candidates: the port of its own ``src[0]`` unless that source has a group hit on another candidate, whose ``root_port`` it then takes.
 ``grt_bypass_t`` says whether a lookup or an old-destination read must take its tag from an earlier slot of this part (``group_hit``, youngest such slot) or, failing that, from the group that now sits in S2 (``departed_hit``, youngest slot that writes the register).
 ``map_write`` marks the youngest writer of each register in the part.
 
@@ -441,6 +454,8 @@ In S2 it resolves every source and old tag from the bypass selects, using ``rena
 When ``rename_map_commit_s2`` is high it writes the youngest writers, loads the last-departed register with the group's tags in its domain, and writes each checkpoint in ``recover_map_checkpoint_s2`` as the map after the checkpoint's slot.
 ``recover_map_restore_ex`` copies a checkpoint into the map at the end of the cycle, and ``recover_map_flush_r2`` copies the committed map.
 ``retire_map_write_r1`` writes the committed map, a later port winning over an earlier one.
+``recover_map_walk_wk`` writes the old tag of every valid entry with a renamed destination in the map's domain into the speculative map, a later (older) entry winning.
+A restore or a flush copy in the same cycle wins over the walk.
 
 Free lists
 ~~~~~~~~~~
@@ -454,6 +469,7 @@ Pops happen on ``rename_free_commit_s2``.
 Checkpoint writes store the head after the slot (the head plus the allocating slots up to and including it).
 A restore or flush copy sets the head at the end of its cycle *r*, the window is reloaded in cycle *r* + 1, and the first pop after it can come in cycle *r* + 2.
 A flush copy takes the committed head as registered at the start of its cycle.
+``recover_free_rewind_wk`` moves the head back by that many positions at the end of the cycle and reloads the window in the next cycle, like a restore.
 ``retire_free_advance_r1`` advances the committed head, and ``retire_free_push_r2`` writes its tags at the tail, the first tag first.
 A push that lands in the window is written into the window too.
 
@@ -461,7 +477,9 @@ Ready bits
 ~~~~~~~~~~
 
 ``grt_busy`` returns the ready bit of every lookup in S2: not ready for a group hit, the last-departed ready bit for a departed hit, and the ready bit of the registered map tag otherwise, each including this cycle's wakeups.
-On ``rename_busy_commit_s2`` it clears the allocated tags and loads its last-departed ready bits.
+A group hit reads ``rename_busy_slot_ready_s2`` of the producing slot, which is the ready bit of an eliminated move's source and low for every other slot.
+The top forms it from ``busy_mvelim_root_ready_s2``, the ready bit of each lookup's map or last-departed source (low for a group hit), so that no combinational path runs from a port's result back into it.
+On ``rename_busy_commit_s2`` it clears the allocated tags and loads its last-departed ready bits from ``rename_busy_slot_ready_s2``.
 
 Recovery
 ~~~~~~~~
@@ -470,10 +488,31 @@ Recovery
 In S2 it assigns free checkpoints to the requesting slots in slot order and drives the write ports, gated by ``rename_recover_commit_s2``.
 It drives the restore in the redirect cycle, the flush copy two cycles after the flush, the kill in the redirect or flush cycle, and the hold over the cycles in which decode must wait.
 ``recover_steer_free_s1`` is the registered number of free checkpoints.
+A redirect without a checkpoint starts a walk unless a flush comes with it.
+While the walk lasts, ``recover_rename_hold_ex`` is high and each beat is passed on in its own cycle: the entries to the maps, the count of walked allocations of each domain to its free list, the count of walked eliminated moves of each domain to its ``grt_mvelim``, and the checkpoints of walked branches are released.
+A further redirect without a checkpoint during the walk keeps it going and its beat is applied, a redirect with a checkpoint or a flush ends it, and otherwise it ends with the beat that carries done.
 
 Retirement
 ~~~~~~~~~~
 
 ``grt_retire`` registers the retirement port.
 In the first stage it drives the committed-map writes and the committed head advance of each domain and registers the released old tags.
+It hands every released entry of the integer and FP domains to ``grt_mvelim`` in ``retire_mvelim_release_r1`` and registers the old tag for a push only where ``mvelim_retire_free_r1`` says it is freed.
+Vector old tags are always freed.
 In the second stage it compacts them and drives the pushes.
+
+Move elimination
+~~~~~~~~~~~~~~~~
+
+``grt_mvelim`` keeps a 2-bit committed count per tag (reset to zero), a queue of ``ElimQueueDepth`` source tags with a head and a tail, and the tail of every checkpoint.
+A slot is a candidate when it is valid with ``move`` set and its destination lies in the unit's domain.
+The root of candidate *i* is the lookup ``rename_mvelim_lookup_s2[root_port]``.
+A root with a group hit is fresh: its tag is ``free_mvelim_tag_s2`` of the hit slot and its count is zero.
+Otherwise the root tag is the last-departed tag of a departed hit or the registered map tag of that port, and its count is the committed count plus the queue entries equal to it.
+Two candidates share a root when both roots are fresh with the same slot, or neither is fresh and their tags are equal.
+Candidate *i* is eliminated when its root count plus the number of earlier candidates that share its root is below 3, and the queue length plus the number of earlier candidates is below ``ElimQueueDepth``.
+``mvelim_rename_tag_s2`` is the root tag of each eliminated slot.
+On commit the tags of the eliminated slots are written at the tail in slot order.
+A checkpoint write stores the tail after its slot, a restore sets the tail from a checkpoint, ``recover_mvelim_rewind_wk`` moves it back, and a flush copy sets it to the head.
+Flush wins over restore, restore over rewind, and rewind over commit.
+For each valid entry of ``retire_mvelim_release_r1``, an eliminated entry removes the queue head (which must hold its tag) and adds one to the count of its tag, and every entry releases its old tag by the rule in the move-elimination section, driving ``mvelim_retire_free_r1`` high when the tag is freed.

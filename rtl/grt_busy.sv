@@ -16,7 +16,9 @@ module grt_busy
     // S2 allocation
     input  logic                           rename_busy_commit_s2,
     input  logic        [ DecodeWidth-1:0] rename_busy_alloc_s2,
-    input  grt_tag_t    [ DecodeWidth-1:0] rename_busy_alloc_tag_s2
+    input  grt_tag_t    [ DecodeWidth-1:0] rename_busy_alloc_tag_s2,
+    input  logic        [ DecodeWidth-1:0] rename_busy_slot_ready_s2,
+    output logic        [MapReadPorts-1:0] busy_mvelim_root_ready_s2
 );
 
   localparam int unsigned TagSpace = 2 ** TagBits;
@@ -36,6 +38,9 @@ module grt_busy
   logic [DecodeWidth-1:0] departed_ready_enable_s2;
   logic [DecodeWidth-1:0] departed_ready_next_s2;
   logic [SlotSpace-1:0] departed_ready_now_s2;
+
+  // Ready bits of the slots in S2
+  logic [SlotSpace-1:0] slot_ready_s2;
 
   // Match a tag against this cycle's wakeups
   function automatic logic wakeup_hit(grt_wakeup_t [WakeupWidth-1:0] wakeup, grt_tag_t tag);
@@ -75,9 +80,7 @@ module grt_busy
   end
 
   // Load the departing group
-  // Every slot loads not ready because no move is eliminated yet. An
-  // eliminated slot will load the ready state of its source tag here.
-  assign departed_load_ready_s2 = '0;
+  assign departed_load_ready_s2 = rename_busy_slot_ready_s2;
 
   always_comb begin
     for (int unsigned i = 0; i < DecodeWidth; i++) begin
@@ -107,16 +110,31 @@ module grt_busy
   assign tag_ready_now_s2 = TagSpace'(tag_ready_s2 | tag_wakeup_wb);
   assign departed_ready_now_s2 = SlotSpace'(departed_ready_s2 | departed_wakeup_wb);
 
-  // Select by bypass source
+  // Select the map and departed sources
+  // The top derives the slot ready bits from these, so they must never see a group hit.
+  // Otherwise a path from rename_busy_slot_ready_s2 back to itself would form through the top.
   always_comb begin
     for (int unsigned p = 0; p < MapReadPorts; p++) begin
       if (!rename_busy_lookup_s2[p].valid || rename_busy_lookup_s2[p].bypass.group_hit) begin
-        busy_rename_ready_s2[p] = 1'b0;
+        busy_mvelim_root_ready_s2[p] = 1'b0;
       end else if (rename_busy_lookup_s2[p].bypass.departed_hit) begin
-        busy_rename_ready_s2[p] =
+        busy_mvelim_root_ready_s2[p] =
             departed_ready_now_s2[rename_busy_lookup_s2[p].bypass.departed_slot];
       end else begin
-        busy_rename_ready_s2[p] = tag_ready_now_s2[map_busy_read_tag_s2[p]];
+        busy_mvelim_root_ready_s2[p] = tag_ready_now_s2[map_busy_read_tag_s2[p]];
+      end
+    end
+  end
+
+  // Add the group hits
+  assign slot_ready_s2 = SlotSpace'(rename_busy_slot_ready_s2);
+
+  always_comb begin
+    for (int unsigned p = 0; p < MapReadPorts; p++) begin
+      if (rename_busy_lookup_s2[p].valid && rename_busy_lookup_s2[p].bypass.group_hit) begin
+        busy_rename_ready_s2[p] = slot_ready_s2[rename_busy_lookup_s2[p].bypass.group_slot];
+      end else begin
+        busy_rename_ready_s2[p] = busy_mvelim_root_ready_s2[p];
       end
     end
   end

@@ -19,6 +19,7 @@ module grt_fmap
     input  grt_checkpoint_write_t [CheckpointsPerGroup-1:0] recover_map_checkpoint_s2,
     input  grt_checkpoint_ref_t                             recover_map_restore_ex,
     input  logic                                            recover_map_flush_r2,
+    input  grt_rob_entry_t        [WalkWidth-1:0]          recover_map_walk_wk,
     input  grt_map_write_t        [        RetireWidth-1:0] retire_map_write_r1
 );
 
@@ -42,6 +43,7 @@ module grt_fmap
       .recover_map_checkpoint_s2(recover_map_checkpoint_s2),
       .recover_map_restore_ex   (recover_map_restore_ex),
       .recover_map_flush_r2     (recover_map_flush_r2),
+      .recover_map_walk_wk      (recover_map_walk_wk),
       .retire_map_write_r1      (retire_map_write_r1)
   );
 

@@ -18,6 +18,7 @@ module grt_free
     input  grt_checkpoint_write_t [CheckpointsPerGroup-1:0] recover_free_checkpoint_s2,
     input  grt_checkpoint_ref_t                             recover_free_restore_ex,
     input  logic                                            recover_free_flush_r2,
+    input  grt_retire_count_t                               recover_free_rewind_wk,
     // Retirement
     input  grt_retire_count_t                               retire_free_advance_r1,
     input  grt_free_push_t                                  retire_free_push_r2,
@@ -58,6 +59,14 @@ module grt_free
     return row + 1'b1;
   endfunction
 
+  // Step to the previous row, wrapping at the start of the array
+  function automatic row_t row_before(row_t row);
+    if (row == '0) begin
+      return row_t'(NumRows - 1);
+    end
+    return row - 1'b1;
+  endfunction
+
   // Move a pointer forward by up to one row of positions
   function automatic pointer_t advance(pointer_t pointer, step_t amount);
     step_t sum;
@@ -68,6 +77,20 @@ module grt_free
       advance.row = row_after(pointer.row);
       if (pointer.row == row_t'(NumRows - 1)) begin
         advance.lap = !pointer.lap;
+      end
+    end
+  endfunction
+
+  // Move a pointer back by up to one row of positions
+  function automatic pointer_t retreat(pointer_t pointer, step_t amount);
+    step_t difference;
+    difference = {1'b0, pointer.bank} - amount;
+    retreat = pointer;
+    retreat.bank = difference[BankBits-1:0];
+    if (difference[BankBits]) begin
+      retreat.row = row_before(pointer.row);
+      if (pointer.row == '0) begin
+        retreat.lap = !pointer.lap;
       end
     end
   endfunction
@@ -125,8 +148,10 @@ module grt_free
 
   // Recovery
   logic recover;
+  logic rewind;
   pointer_t restore_head;
   pointer_t recover_head;
+  pointer_t rewind_head;
   pointer_t pop_head;
 
   // Mark banks whose window entry lies in the next row
@@ -201,14 +226,18 @@ module grt_free
   assign restore_head = checkpoint_head_q[recover_free_restore_ex.checkpoint];
   assign recover = recover_free_flush_r2 || recover_free_restore_ex.valid;
   assign recover_head = recover_free_flush_r2 ? committed_q : restore_head;
+  assign rewind = recover_free_rewind_wk != '0;
+  assign rewind_head = retreat(head_q, step_t'(recover_free_rewind_wk));
   assign pop_head = advance(head_q, step_t'(pop_count));
 
   // Select the next head
-  // Sources are in priority order. A walk step can join between recovery and pops.
+  // Sources are in priority order.
   always_comb begin
     head_load = 1'b1;
     if (recover) begin
       head_d = recover_head;
+    end else if (rewind) begin
+      head_d = rewind_head;
     end else if (rename_free_commit_s2) begin
       head_d = pop_head;
     end else begin
@@ -221,6 +250,8 @@ module grt_free
   always_comb begin
     if (recover) begin
       count_d = span(tail_q, recover_head);
+    end else if (rewind) begin
+      count_d = count_q + count_t'(recover_free_rewind_wk);
     end else begin
       count_d = count_q - count_t'(pop_count);
     end
@@ -246,7 +277,7 @@ module grt_free
         tail_q <= advance(tail_q, step_t'(retire_free_push_r2.count));
       end
       count_q  <= count_d;
-      reload_q <= recover;
+      reload_q <= recover || rewind;
     end
   end
 

@@ -25,12 +25,13 @@ module grt_map_table
     input  grt_checkpoint_write_t [CheckpointsPerGroup-1:0] recover_map_checkpoint_s2,
     input  grt_checkpoint_ref_t                             recover_map_restore_ex,
     input  logic                                            recover_map_flush_r2,
+    input  grt_rob_entry_t        [          WalkWidth-1:0] recover_map_walk_wk,
     // Committed map
     input  grt_map_write_t        [        RetireWidth-1:0] retire_map_write_r1
 );
 
   localparam int unsigned IndexBits = $clog2(ArchRegs);
-  localparam int unsigned SpeculativeWritePorts = DecodeWidth;
+  localparam int unsigned SpeculativeWritePorts = DecodeWidth + WalkWidth;
 
   // Map storage
   grt_tag_t       [    ArchRegs-1:FirstIndex]                          speculative_map_q;
@@ -53,16 +54,18 @@ module grt_map_table
 
   // S2 writes
   logic           [          DecodeWidth-1:0]                          slot_dest_s2;
-  grt_map_write_t [SpeculativeWritePorts-1:0]                          speculative_write_s2;
+  grt_map_write_t [SpeculativeWritePorts-1:0]                          speculative_write;
   logic           [  CheckpointsPerGroup-1:0][        DecodeWidth-1:0] checkpoint_slots_s2;
   grt_tag_t       [  CheckpointsPerGroup-1:0][  ArchRegs-1:FirstIndex] checkpoint_value_s2;
   logic           [       NumCheckpoints-1:0][CheckpointsPerGroup-1:0] checkpoint_port_s2;
 
-  // Collect unused steering fields
+  // Collect unused steering and walk fields
   logic                                                                unused_steer;
+  logic                                                                unused_walk;
 
   assign unused_steer = ^{steer_map_lookup_s1, steer_map_slot_s1, rename_map_lookup_s2,
                           rename_map_slot_s2};
+  assign unused_walk = ^recover_map_walk_wk;
 
   // Widen the map for reads
   // Entries below FirstIndex are never read with a valid lookup and read as zero.
@@ -133,14 +136,21 @@ module grt_map_table
   end
 
   // Build speculative write ports
-  // Ports are ordered so that a later port wins. Walk restore ports can join after the
-  // rename ports, since they never write in the same cycle.
+  // A later port wins. Walk entries follow the rename ports, youngest first, so the oldest
+  // walked writer of a register sets it. Walk and rename writes never share a cycle.
   always_comb begin
     for (int unsigned i = 0; i < DecodeWidth; i++) begin
-      speculative_write_s2[i].valid = rename_map_commit_s2 && slot_dest_s2[i]
-                                      && rename_map_slot_s2[i].map_write;
-      speculative_write_s2[i].index = rename_map_slot_s2[i].dest_index;
-      speculative_write_s2[i].tag = rename_map_dest_tag_s2[i];
+      speculative_write[i].valid = rename_map_commit_s2 && slot_dest_s2[i]
+                                   && rename_map_slot_s2[i].map_write;
+      speculative_write[i].index = rename_map_slot_s2[i].dest_index;
+      speculative_write[i].tag = rename_map_dest_tag_s2[i];
+    end
+    for (int unsigned e = 0; e < WalkWidth; e++) begin
+      speculative_write[DecodeWidth+e].valid = recover_map_walk_wk[e].valid
+                                               && recover_map_walk_wk[e].dest.valid
+                                               && (recover_map_walk_wk[e].dest.domain == Domain);
+      speculative_write[DecodeWidth+e].index = recover_map_walk_wk[e].dest.index;
+      speculative_write[DecodeWidth+e].tag = recover_map_walk_wk[e].dest.old_tag;
     end
   end
 
@@ -154,8 +164,7 @@ module grt_map_table
     // Match write ports
     always_comb begin
       for (int unsigned w = 0; w < SpeculativeWritePorts; w++) begin
-        write_hit[w] = speculative_write_s2[w].valid
-                       && (speculative_write_s2[w].index == grt_reg_t'(r));
+        write_hit[w] = speculative_write[w].valid && (speculative_write[w].index == grt_reg_t'(r));
       end
     end
 
@@ -166,7 +175,7 @@ module grt_map_table
       for (int w = SpeculativeWritePorts - 1; w >= 0; w--) begin
         write_select[w] = write_hit[w] && !write_later;
         write_later     = write_later || write_hit[w];
-        write_tag       = write_tag | ({TagBits{write_select[w]}} & speculative_write_s2[w].tag);
+        write_tag       = write_tag | ({TagBits{write_select[w]}} & speculative_write[w].tag);
       end
     end
 

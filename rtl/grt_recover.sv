@@ -16,9 +16,14 @@ module grt_recover
     input  grt_checkpoint_ref_t   [       ResolveWidth-1:0] branch_recover_resolve_ex,
     input  grt_redirect_t                                   branch_recover_redirect_ex,
     input  logic                                            rob_recover_flush_rt,
+    input  grt_rob_entry_t        [          WalkWidth-1:0] rob_recover_walk_wk,
+    input  logic                                            rob_recover_walk_done_wk,
     // Recovery actions
     output grt_checkpoint_ref_t                             recover_map_restore_ex,
     output logic                                            recover_map_flush_r2,
+    output grt_rob_entry_t        [          WalkWidth-1:0] recover_map_walk_wk,
+    output grt_retire_count_t     [         NumDomains-1:0] recover_free_rewind_wk,
+    output grt_retire_count_t     [         NumDomains-1:0] recover_mvelim_rewind_wk,
     output logic                                            recover_rename_kill_ex,
     output logic                                            recover_rename_hold_ex
 );
@@ -58,6 +63,16 @@ module grt_recover
   // Flush pipeline
   logic                                                                flush_r1_q;
   logic                                                                flush_r2_q;
+
+  // Walk
+  logic                                                                redirect_walk;
+  logic                                                                walking_q;
+  logic                                                                walking_d;
+  logic                                                                walk_beat;
+  logic                  [          WalkWidth-1:0][    NumDomains-1:0] walk_dest;
+  logic                  [          WalkWidth-1:0][    NumDomains-1:0] walk_alloc;
+  logic                  [          WalkWidth-1:0][    NumDomains-1:0] walk_elim;
+  logic                  [     NumCheckpoints-1:0]                     walk_release;
 
   // Expand the age triangle
   // Only one bit per pair is stored. Among live checkpoints the order is total, so the
@@ -155,10 +170,13 @@ module grt_recover
     end
   end
 
-  // Restore from the redirect
+  // Split the redirect into restore and walk
   assign redirect_restore = branch_recover_redirect_ex.valid
                             && branch_recover_redirect_ex.checkpoint_valid
                             && !rob_recover_flush_rt;
+  assign redirect_walk = branch_recover_redirect_ex.valid
+                         && !branch_recover_redirect_ex.checkpoint_valid
+                         && !rob_recover_flush_rt;
 
   assign recover_map_restore_ex.valid = redirect_restore;
   assign recover_map_restore_ex.checkpoint = branch_recover_redirect_ex.checkpoint;
@@ -181,6 +199,7 @@ module grt_recover
     if (redirect_restore) begin
       checkpoint_release = checkpoint_release | redirect_release;
     end
+    checkpoint_release = checkpoint_release | walk_release;
     if (rob_recover_flush_rt) begin
       checkpoint_release = '1;
     end
@@ -232,11 +251,79 @@ module grt_recover
     end
   end
 
+  // Apply beats while walking
+  // A restore or flush in the same cycle drops the beat, because it sets maps and heads
+  // outright. The done of a cycle with a further redirect is ignored, since the walk
+  // goes on down to the older branch.
+  assign walk_beat = walking_q && !rob_recover_flush_rt && !redirect_restore;
+  assign walking_d = redirect_walk || (walk_beat && !rob_recover_walk_done_wk);
+
+  // Register the walk state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walking_q <= 1'b0;
+    end else begin
+      walking_q <= walking_d;
+    end
+  end
+
+  // Classify walk entries
+  always_comb begin
+    for (int unsigned entry = 0; entry < WalkWidth; entry++) begin
+      for (int unsigned domain = 0; domain < NumDomains; domain++) begin
+        walk_dest[entry][domain] = rob_recover_walk_wk[entry].valid
+                                   && rob_recover_walk_wk[entry].dest.valid
+                                   && (rob_recover_walk_wk[entry].dest.domain
+                                       == grt_domain_e'(domain));
+        walk_alloc[entry][domain] = walk_dest[entry][domain]
+                                    && !rob_recover_walk_wk[entry].eliminated;
+        walk_elim[entry][domain] = walk_dest[entry][domain]
+                                   && rob_recover_walk_wk[entry].eliminated;
+      end
+    end
+  end
+
+  // Count walked allocations and eliminations
+  // The counts are formed from the raw entries and gated last, to keep the redirect and
+  // flush off the adder path.
+  always_comb begin
+    for (int unsigned domain = 0; domain < NumDomains; domain++) begin
+      recover_free_rewind_wk[domain]   = '0;
+      recover_mvelim_rewind_wk[domain] = '0;
+      for (int unsigned entry = 0; entry < WalkWidth; entry++) begin
+        recover_free_rewind_wk[domain] = recover_free_rewind_wk[domain]
+                                         + grt_retire_count_t'(walk_alloc[entry][domain]);
+        recover_mvelim_rewind_wk[domain] = recover_mvelim_rewind_wk[domain]
+                                           + grt_retire_count_t'(walk_elim[entry][domain]);
+      end
+      if (!walk_beat) begin
+        recover_free_rewind_wk[domain]   = '0;
+        recover_mvelim_rewind_wk[domain] = '0;
+      end
+    end
+  end
+
+  // Pass entries to the maps
+  always_comb begin
+    for (int unsigned entry = 0; entry < WalkWidth; entry++) begin
+      recover_map_walk_wk[entry]       = rob_recover_walk_wk[entry];
+      recover_map_walk_wk[entry].valid = walk_beat && rob_recover_walk_wk[entry].valid;
+    end
+  end
+
+  // Release checkpoints of walked branches
+  always_comb begin
+    walk_release = '0;
+    for (int unsigned entry = 0; entry < WalkWidth; entry++) begin
+      if (recover_map_walk_wk[entry].valid && recover_map_walk_wk[entry].checkpoint_valid) begin
+        walk_release[recover_map_walk_wk[entry].checkpoint] = 1'b1;
+      end
+    end
+  end
+
   // Drive kill and hold
-  // A redirect without a checkpoint kills S1 and S2 and restores nothing, because the walk
-  // that would recover it is not built.
   assign recover_rename_kill_ex = branch_recover_redirect_ex.valid || rob_recover_flush_rt;
-  assign recover_rename_hold_ex = recover_rename_kill_ex || flush_r1_q || flush_r2_q;
+  assign recover_rename_hold_ex = recover_rename_kill_ex || walking_q || flush_r1_q || flush_r2_q;
   assign recover_map_flush_r2   = flush_r2_q;
 
 endmodule

@@ -35,6 +35,9 @@ module grt_rename
   logic                                                recover_rename_hold_ex;
   grt_checkpoint_ref_t                                 recover_map_restore_ex;
   logic                                                recover_map_flush_r2;
+  grt_rob_entry_t        [          WalkWidth-1:0]     recover_map_walk_wk;
+  grt_retire_count_t     [         NumDomains-1:0]     recover_free_rewind_wk;
+  grt_retire_count_t     [         NumDomains-1:0]     recover_mvelim_rewind_wk;
   grt_checkpoint_write_t [CheckpointsPerGroup-1:0]     recover_map_checkpoint_s2;
   grt_checkpoint_count_t                               recover_steer_free_s1;
   logic                  [        DecodeWidth-1:0]     recover_rename_checkpoint_valid_s2;
@@ -65,8 +68,14 @@ module grt_rename
   grt_rename_uop_t       [        DecodeWidth-1:0]     rename_uop_s2;
 
   // Per-domain results
+  logic                  [         NumDomains-1:0][DecodeWidth-1:0]  rename_dest_s2;
   logic                  [         NumDomains-1:0][DecodeWidth-1:0]  rename_alloc_s2;
+  grt_tag_t              [         NumDomains-1:0][DecodeWidth-1:0]  rename_tag_s2;
+  logic                  [         NumDomains-1:0][DecodeWidth-1:0]  rename_slot_ready_s2;
   grt_tag_t              [         NumDomains-1:0][DecodeWidth-1:0]  free_rename_tag_s2;
+  logic                  [         NumDomains-1:0][DecodeWidth-1:0]  mvelim_rename_eliminated_s2;
+  grt_tag_t              [         NumDomains-1:0][DecodeWidth-1:0]  mvelim_rename_tag_s2;
+  logic                  [         NumDomains-1:0][MapReadPorts-1:0] busy_mvelim_root_ready_s2;
   logic                  [         NumDomains-1:0]                   free_rename_stall_s2;
   grt_tag_t              [         NumDomains-1:0][MapReadPorts-1:0] map_rename_src_tag_s2;
   grt_tag_t              [         NumDomains-1:0][DecodeWidth-1:0]  map_rename_old_tag_s2;
@@ -78,6 +87,8 @@ module grt_rename
   grt_map_write_t        [         NumDomains-1:0][RetireWidth-1:0]  retire_map_write_r1;
   grt_retire_count_t     [         NumDomains-1:0]                   retire_free_advance_r1;
   grt_free_push_t        [         NumDomains-1:0]                   retire_free_push_r2;
+  grt_release_t          [         NumDomains-1:0][RetireWidth-1:0]  retire_mvelim_release_r1;
+  logic                  [         NumDomains-1:0][RetireWidth-1:0]  mvelim_retire_free_r1;
 
   // Mask decode slots with the group valid
   always_comb begin
@@ -152,7 +163,7 @@ module grt_rename
   always_comb begin
     for (int domain = 0; domain < NumDomains; domain++) begin
       for (int slot = 0; slot < DecodeWidth; slot++) begin
-        rename_alloc_s2[domain][slot] = rename_group_s2_q.slot[slot].valid
+        rename_dest_s2[domain][slot] = rename_group_s2_q.slot[slot].valid
             & rename_group_s2_q.slot[slot].dest_valid
             & (rename_group_s2_q.slot[slot].dest_domain == grt_domain_e'(domain));
       end
@@ -174,7 +185,7 @@ module grt_rename
         .rename_map_load_s1       (rename_load_s2),
         .rename_map_lookup_s2     (rename_group_s2_q.lookup[domain]),
         .rename_map_slot_s2       (rename_group_s2_q.slot),
-        .rename_map_dest_tag_s2   (free_rename_tag_s2[domain]),
+        .rename_map_dest_tag_s2   (rename_tag_s2[domain]),
         .rename_map_commit_s2     (rename_advance_s2),
         .map_rename_src_tag_s2    (map_rename_src_tag_s2[domain]),
         .map_rename_old_tag_s2    (map_rename_old_tag_s2[domain]),
@@ -183,6 +194,7 @@ module grt_rename
         .recover_map_checkpoint_s2(recover_map_checkpoint_s2),
         .recover_map_restore_ex   (recover_map_restore_ex),
         .recover_map_flush_r2     (recover_map_flush_r2),
+        .recover_map_walk_wk      (recover_map_walk_wk),
         .retire_map_write_r1      (retire_map_write_r1[domain])
       );
     end else if (domain == GRT_DOMAIN_FP) begin : g_fp
@@ -194,7 +206,7 @@ module grt_rename
         .rename_map_load_s1       (rename_load_s2),
         .rename_map_lookup_s2     (rename_group_s2_q.lookup[domain]),
         .rename_map_slot_s2       (rename_group_s2_q.slot),
-        .rename_map_dest_tag_s2   (free_rename_tag_s2[domain]),
+        .rename_map_dest_tag_s2   (rename_tag_s2[domain]),
         .rename_map_commit_s2     (rename_advance_s2),
         .map_rename_src_tag_s2    (map_rename_src_tag_s2[domain]),
         .map_rename_old_tag_s2    (map_rename_old_tag_s2[domain]),
@@ -203,6 +215,7 @@ module grt_rename
         .recover_map_checkpoint_s2(recover_map_checkpoint_s2),
         .recover_map_restore_ex   (recover_map_restore_ex),
         .recover_map_flush_r2     (recover_map_flush_r2),
+        .recover_map_walk_wk      (recover_map_walk_wk),
         .retire_map_write_r1      (retire_map_write_r1[domain])
       );
     end else begin : g_vec
@@ -214,7 +227,7 @@ module grt_rename
         .rename_map_load_s1       (rename_load_s2),
         .rename_map_lookup_s2     (rename_group_s2_q.lookup[domain]),
         .rename_map_slot_s2       (rename_group_s2_q.slot),
-        .rename_map_dest_tag_s2   (free_rename_tag_s2[domain]),
+        .rename_map_dest_tag_s2   (rename_tag_s2[domain]),
         .rename_map_commit_s2     (rename_advance_s2),
         .map_rename_src_tag_s2    (map_rename_src_tag_s2[domain]),
         .map_rename_old_tag_s2    (map_rename_old_tag_s2[domain]),
@@ -223,6 +236,7 @@ module grt_rename
         .recover_map_checkpoint_s2(recover_map_checkpoint_s2),
         .recover_map_restore_ex   (recover_map_restore_ex),
         .recover_map_flush_r2     (recover_map_flush_r2),
+        .recover_map_walk_wk      (recover_map_walk_wk),
         .retire_map_write_r1      (retire_map_write_r1[domain])
       );
     end
@@ -235,7 +249,7 @@ module grt_rename
     ) u_grt_free (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
-      .rename_free_need_s2       (rename_alloc_s2[domain]),
+      .rename_free_need_s2       (rename_dest_s2[domain]),
       .rename_free_alloc_s2      (rename_alloc_s2[domain]),
       .rename_free_commit_s2     (rename_advance_s2),
       .free_rename_tag_s2        (free_rename_tag_s2[domain]),
@@ -243,6 +257,7 @@ module grt_rename
       .recover_free_checkpoint_s2(recover_map_checkpoint_s2),
       .recover_free_restore_ex   (recover_map_restore_ex),
       .recover_free_flush_r2     (recover_map_flush_r2),
+      .recover_free_rewind_wk    (recover_free_rewind_wk[domain]),
       .retire_free_advance_r1    (retire_free_advance_r1[domain]),
       .retire_free_push_r2       (retire_free_push_r2[domain]),
       .free_status_count         (free_status_count)
@@ -260,8 +275,55 @@ module grt_rename
       .busy_rename_ready_s2    (busy_rename_ready_s2[domain]),
       .rename_busy_commit_s2   (rename_advance_s2),
       .rename_busy_alloc_s2    (rename_alloc_s2[domain]),
-      .rename_busy_alloc_tag_s2(free_rename_tag_s2[domain])
+      .rename_busy_alloc_tag_s2(free_rename_tag_s2[domain]),
+      .rename_busy_slot_ready_s2(rename_slot_ready_s2[domain]),
+      .busy_mvelim_root_ready_s2(busy_mvelim_root_ready_s2[domain])
     );
+
+    // Eliminate moves in the integer and FP domains
+    if (domain == GRT_DOMAIN_INT || domain == GRT_DOMAIN_FP) begin : g_mvelim
+      grt_mvelim #(
+        .Domain (grt_domain_e'(domain)),
+        .NumPhys(PhysRegs[domain])
+      ) u_grt_mvelim (
+        .clk_i                       (clk_i),
+        .rst_ni                      (rst_ni),
+        .rename_mvelim_slot_s2       (rename_group_s2_q.slot),
+        .rename_mvelim_lookup_s2     (rename_group_s2_q.lookup[domain]),
+        .map_mvelim_read_tag_s2      (map_busy_read_tag_s2[domain]),
+        .map_mvelim_departed_tag_s2  (map_busy_departed_tag_s2[domain]),
+        .free_mvelim_tag_s2          (free_rename_tag_s2[domain]),
+        .rename_mvelim_commit_s2     (rename_advance_s2),
+        .mvelim_rename_eliminated_s2 (mvelim_rename_eliminated_s2[domain]),
+        .mvelim_rename_tag_s2        (mvelim_rename_tag_s2[domain]),
+        .recover_mvelim_checkpoint_s2(recover_map_checkpoint_s2),
+        .recover_mvelim_restore_ex   (recover_map_restore_ex),
+        .recover_mvelim_flush_r2     (recover_map_flush_r2),
+        .recover_mvelim_rewind_wk    (recover_mvelim_rewind_wk[domain]),
+        .retire_mvelim_release_r1    (retire_mvelim_release_r1[domain]),
+        .mvelim_retire_free_r1       (mvelim_retire_free_r1[domain])
+      );
+    end else begin : g_no_mvelim
+      // Free every vector old tag, since vector moves are never eliminated
+      logic unused_release;
+      assign unused_release = ^{retire_mvelim_release_r1[domain], recover_mvelim_rewind_wk[domain],
+                                busy_mvelim_root_ready_s2[domain]};
+      assign mvelim_rename_eliminated_s2[domain] = '0;
+      assign mvelim_rename_tag_s2[domain] = '0;
+      assign mvelim_retire_free_r1[domain] = '1;
+    end
+
+    // Allocate for every destination that is not eliminated
+    for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_slot
+      grt_port_t root_port;
+      assign root_port = rename_group_s2_q.slot[slot].root_port;
+      assign rename_alloc_s2[domain][slot] = rename_dest_s2[domain][slot]
+          & ~mvelim_rename_eliminated_s2[domain][slot];
+      assign rename_tag_s2[domain][slot] = mvelim_rename_eliminated_s2[domain][slot]
+          ? mvelim_rename_tag_s2[domain][slot] : free_rename_tag_s2[domain][slot];
+      assign rename_slot_ready_s2[domain][slot] = mvelim_rename_eliminated_s2[domain][slot]
+          & busy_mvelim_root_ready_s2[domain][root_port];
+    end
 
     // Attribute a stall to its own domain
     assign rename_status_stall_s2[domain] = rename_valid_s2_q & free_rename_stall_s2[domain];
@@ -279,8 +341,13 @@ module grt_rename
     .branch_recover_resolve_ex         (branch_rename_resolve_ex),
     .branch_recover_redirect_ex        (branch_rename_redirect_ex),
     .rob_recover_flush_rt              (rob_rename_flush_rt),
+    .rob_recover_walk_wk               (rob_rename_walk_wk),
+    .rob_recover_walk_done_wk          (rob_rename_walk_done_wk),
     .recover_map_restore_ex            (recover_map_restore_ex),
     .recover_map_flush_r2              (recover_map_flush_r2),
+    .recover_map_walk_wk               (recover_map_walk_wk),
+    .recover_free_rewind_wk            (recover_free_rewind_wk),
+    .recover_mvelim_rewind_wk          (recover_mvelim_rewind_wk),
     .recover_rename_kill_ex            (recover_rename_kill_ex),
     .recover_rename_hold_ex            (recover_rename_hold_ex)
   );
@@ -291,6 +358,8 @@ module grt_rename
     .rob_retire_entry_rt   (rob_rename_retire_rt),
     .retire_map_write_r1   (retire_map_write_r1),
     .retire_free_advance_r1(retire_free_advance_r1),
+    .retire_mvelim_release_r1(retire_mvelim_release_r1),
+    .mvelim_retire_free_r1 (mvelim_retire_free_r1),
     .retire_free_push_r2   (retire_free_push_r2)
   );
 
@@ -299,6 +368,8 @@ module grt_rename
     for (int slot = 0; slot < DecodeWidth; slot++) begin
       rename_uop_s2[slot] = '0;
       rename_uop_s2[slot].valid = rename_group_s2_q.slot[slot].valid;
+      rename_uop_s2[slot].eliminated =
+          mvelim_rename_eliminated_s2[rename_group_s2_q.slot[slot].dest_domain][slot];
       rename_uop_s2[slot].crossing = rename_group_s2_q.slot[slot].crossing;
       rename_uop_s2[slot].checkpoint_valid = recover_rename_checkpoint_valid_s2[slot];
       rename_uop_s2[slot].checkpoint = recover_rename_checkpoint_s2[slot];
@@ -307,7 +378,7 @@ module grt_rename
       rename_uop_s2[slot].dest.domain = rename_group_s2_q.slot[slot].dest_domain;
       rename_uop_s2[slot].dest.index = rename_group_s2_q.slot[slot].dest_index;
       rename_uop_s2[slot].dest.tag =
-          free_rename_tag_s2[rename_group_s2_q.slot[slot].dest_domain][slot];
+          rename_tag_s2[rename_group_s2_q.slot[slot].dest_domain][slot];
       rename_uop_s2[slot].dest.old_tag =
           map_rename_old_tag_s2[rename_group_s2_q.slot[slot].dest_domain][slot];
 
@@ -351,9 +422,5 @@ module grt_rename
       rename_dispatch_uop_s3[slot].valid = rename_valid_s3_q & rename_slot_valid_s3_q[slot];
     end
   end
-
-  // The walk port has no logic behind it until the walk is built
-  logic rename_walk_unused;
-  assign rename_walk_unused = ^{rob_rename_walk_wk, rob_rename_walk_done_wk};
 
 endmodule

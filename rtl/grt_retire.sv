@@ -8,6 +8,8 @@ module grt_retire
     input  grt_rob_entry_t    [RetireWidth-1:0]                  rob_retire_entry_rt,
     output grt_map_write_t    [ NumDomains-1:0][RetireWidth-1:0] retire_map_write_r1,
     output grt_retire_count_t [ NumDomains-1:0]                  retire_free_advance_r1,
+    output grt_release_t      [ NumDomains-1:0][RetireWidth-1:0] retire_mvelim_release_r1,
+    input  logic              [ NumDomains-1:0][RetireWidth-1:0] mvelim_retire_free_r1,
     output grt_free_push_t    [ NumDomains-1:0]                  retire_free_push_r2
 );
 
@@ -99,14 +101,24 @@ module grt_retire
     end
   end
 
-  // Decide which old tags are released
-  // Every renamed destination releases its old tag, eliminated or not.
+  // Hand the releases to the sharer counts
   always_comb begin
-    for (int unsigned k = 0; k < RetireWidth; k++) begin
-      entry_release_r1[k] = entry_valid_r1[k];
-    end
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      release_mask_next_r1[d] = domain_write_r1[d] & entry_release_r1;
+      for (int unsigned k = 0; k < RetireWidth; k++) begin
+        retire_mvelim_release_r1[d][k].valid = domain_write_r1[d][k];
+        retire_mvelim_release_r1[d][k].eliminated = entry_r1[k].eliminated;
+        retire_mvelim_release_r1[d][k].tag = entry_r1[k].tag;
+        retire_mvelim_release_r1[d][k].old_tag = entry_r1[k].old_tag;
+      end
+    end
+  end
+
+  // Keep only the freed old tags
+  always_comb begin
+    entry_release_r1 = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      release_mask_next_r1[d] = domain_write_r1[d] & mvelim_retire_free_r1[d];
+      entry_release_r1 |= release_mask_next_r1[d];
     end
   end
 

@@ -84,9 +84,15 @@ module grt_steer
   logic          [DecodeWidth-1:0]                                    take;
 
   logic          [DecodeWidth-1:0][DecodeWidth-1:0]                   dest_same;
+  logic          [DecodeWidth-1:0][DecodeWidth-1:0]                   first_source_match;
   grt_bypass_t   [DecodeWidth-1:0][ NumSources-1:0]                   source_bypass;
   grt_bypass_t   [DecodeWidth-1:0]                                    dest_bypass;
   grt_port_t     [DecodeWidth-1:0][ NumSources-1:0]                   source_port;
+
+  logic          [DecodeWidth-1:0]                                    move_candidate;
+  logic          [DecodeWidth-1:0][DecodeWidth-1:0]                   chain_link;
+  logic          [DecodeWidth-1:0][DecodeWidth-1:0]                   chain_root;
+  grt_port_t     [DecodeWidth-1:0]                                    root_port;
 
   // Classify operands
   always_comb begin
@@ -216,6 +222,9 @@ module grt_steer
               rename_steer_slot_s2[j].dest_index == decode_steer_uop_s1[i].src[k].index;
         end
         source_bypass[i][k] = select_bypass(group_match, departed_match);
+        if (k == 0) begin
+          first_source_match[i] = group_match;
+        end
       end
     end
   end
@@ -257,6 +266,59 @@ module grt_steer
     end
   end
 
+  // Find elimination candidates
+  always_comb begin
+    for (int i = 0; i < DecodeWidth; i++) begin
+      move_candidate[i] = decode_steer_uop_s1[i].move && dest_renamed[i] && source_renamed[i][0] &&
+          decode_steer_uop_s1[i].src[0].domain == decode_steer_uop_s1[i].dest.domain &&
+          decode_steer_uop_s1[i].dest.domain inside {GRT_DOMAIN_INT, GRT_DOMAIN_FP} &&
+          decode_steer_uop_s1[i].src[0].index != decode_steer_uop_s1[i].dest.index;
+    end
+  end
+
+  // Link each candidate to a candidate producer
+  // A slot without a link points at itself, so following the links ends at the chain start.
+  always_comb begin
+    for (int i = 0; i < DecodeWidth; i++) begin
+      logic [DecodeWidth-1:0] link;
+      for (int j = 0; j < DecodeWidth; j++) begin
+        link[j] = move_candidate[i] && move_candidate[j] && first_source_match[i][j] &&
+            (first_source_match[i] >> (j + 1)) == '0;
+      end
+      chain_link[i] = link;
+      chain_link[i][i] = !(|link);
+    end
+  end
+
+  // Follow the links by pointer doubling
+  // Three doublings cover the five links of the longest chain, so the select is three AND-OR
+  // levels deep rather than five.
+  always_comb begin
+    chain_root = chain_link;
+    for (int span = 1; span < DecodeWidth - 1; span *= 2) begin
+      logic [DecodeWidth-1:0][DecodeWidth-1:0] next_root;
+      next_root = '0;
+      for (int i = 0; i < DecodeWidth; i++) begin
+        for (int j = 0; j < DecodeWidth; j++) begin
+          if (chain_root[i][j]) begin
+            next_root[i] |= chain_root[j];
+          end
+        end
+      end
+      chain_root = next_root;
+    end
+  end
+
+  // Select the root source port
+  always_comb begin
+    for (int i = 0; i < DecodeWidth; i++) begin
+      root_port[i] = '0;
+      for (int j = 0; j <= i; j++) begin
+        root_port[i] |= source_port[j][0] & {PortBits{chain_root[i][j]}};
+      end
+    end
+  end
+
   // Build the slots of the part
   always_comb begin
     for (int i = 0; i < DecodeWidth; i++) begin
@@ -282,9 +344,10 @@ module grt_steer
               slot.map_write = 1'b0;
             end
           end
-          slot.move = decode_steer_uop_s1[i].move && source_renamed[i][0] &&
-              src[0].domain == dest_domain && dest_domain inside {GRT_DOMAIN_INT, GRT_DOMAIN_FP} &&
-              src[0].index != dest_index;
+        end
+        if (move_candidate[i]) begin
+          slot.move = 1'b1;
+          slot.root_port = root_port[i];
         end
         for (int k = 0; k < NumSources; k++) begin
           if (source_renamed[i][k]) begin

@@ -7,6 +7,7 @@ rtl/grt_fmap.sv
 rtl/grt_vmap.sv
 rtl/grt_free.sv
 rtl/grt_busy.sv
+rtl/grt_mvelim.sv
 rtl/grt_retire.sv
 rtl/grt_recover.sv
 rtl/grt_rename.sv

@@ -159,4 +159,11 @@ class grt_tb_decoder;
     wrong_path = 1'b0;
     resume_cycle = cycle + 1;
   endfunction
+
+  // Drop the group after a wrong-path redirect, which resumes on the same wrong path
+  function void withdraw_wrong_path(int cycle);
+    group.delete();
+    taken = '0;
+    resume_cycle = cycle + 1;
+  endfunction
 endclass

@@ -17,9 +17,18 @@ class grt_tb_dispatch;
   bit dispatch_ready;
   int full_cycles;
 
+  // Walk of squashed entries, youngest first
+  grt_tb_uop walk_queue[$];
+  bit walking;
+  int walk_from;
+  bit walk_started;
+  grt_tb_uop walk_beat[$];
+  bit walk_done;
+
   // Directed scripts, one entry per cycle
   bit ready_pattern[$];
   int retire_pattern[$];
+  int walk_pattern[$];
 
   function new(grt_tb_env env, grt_tb_knobs knobs);
     this.env = env;
@@ -34,6 +43,9 @@ class grt_tb_dispatch;
     retiring.delete();
     flush = 1'b0;
     last_exception_pos = -1;
+    end_walk();
+    walk_beat.delete();
+    walk_done = 1'b0;
   endfunction
 
   // Pick retirements, exceptions and dispatch ready
@@ -45,6 +57,7 @@ class grt_tb_dispatch;
     flush = 1'b0;
     if (retire_pattern.size() != 0) limit = retire_pattern.pop_front();
     else limit = rng.chance(knobs.retire_idle_rate) ? 0 : rng.range(knobs.retire_min, knobs.retire_max);
+    if (limit > RetireWidth) limit = RetireWidth;
 
     foreach (rob[i]) begin
       uop = rob[i];
@@ -59,14 +72,6 @@ class grt_tb_dispatch;
         break;
       end
       retiring.push_back(uop);
-
-      // Recover a mispredict without a checkpoint when the branch retires
-      if (uop.mispredict && !uop.renamed.checkpoint_valid) begin
-        env.retire_flushes++;
-        flush = 1'b1;
-        flush_resume_pos = uop.inst.pos + 1;
-        break;
-      end
     end
 
     foreach (retiring[i]) begin
@@ -77,6 +82,7 @@ class grt_tb_dispatch;
       ports.retire[i].dest = retiring[i].renamed.dest;
     end
     ports.flush = flush;
+    drive_walk(ports, cycle);
 
     // Never allow more than the buffer can hold
     room = knobs.rob_entries - rob.size() - stage3.size();
@@ -87,11 +93,64 @@ class grt_tb_dispatch;
     ports.dispatch_ready = dispatch_ready;
   endfunction
 
+  // Present the next beat, or done alone when nothing was squashed
+  function void drive_walk(grt_tb_ports ports, int cycle);
+    int count;
+    walk_beat.delete();
+    walk_done = 1'b0;
+    if (!walking || cycle < walk_from) return;
+    if (walk_queue.size() == 0) begin
+      walk_done = 1'b1;
+      env.empty_walks++;
+      grt_tb_log::trace("walk done with no entry");
+    end else begin
+      if (walk_pattern.size() != 0) count = walk_pattern.pop_front();
+      else if (walk_started && rng.chance(knobs.walk_idle_rate)) count = 0;
+      else count = rng.range(knobs.walk_beat_min, knobs.walk_beat_max);
+      while (walk_beat.size() < count && walk_queue.size() != 0) walk_beat.push_back(walk_queue.pop_front());
+      walk_done = walk_queue.size() == 0;
+    end
+    walk_started = 1'b1;
+
+    foreach (walk_beat[i]) begin
+      if (walk_beat[i].walked) grt_tb_log::error($sformatf("testbench: %s walked twice", walk_beat[i].describe()));
+      walk_beat[i].walked = 1'b1;
+      grt_tb_log::trace($sformatf("walk %s: elim %b ckpt %b/%0d resolved %b dest %b %0d old %0d%s",
+                                  walk_beat[i].describe(), walk_beat[i].renamed.eliminated,
+                                  walk_beat[i].renamed.checkpoint_valid, walk_beat[i].renamed.checkpoint,
+                                  walk_beat[i].resolved, walk_beat[i].renamed.dest.valid,
+                                  walk_beat[i].renamed.dest.tag, walk_beat[i].renamed.dest.old_tag,
+                                  walk_done && i == walk_beat.size() - 1 ? " done" : ""));
+      ports.walk[i].valid = 1'b1;
+      ports.walk[i].eliminated = walk_beat[i].renamed.eliminated;
+      ports.walk[i].checkpoint_valid = walk_beat[i].renamed.checkpoint_valid;
+      ports.walk[i].checkpoint = walk_beat[i].renamed.checkpoint;
+      ports.walk[i].dest = walk_beat[i].renamed.dest;
+      env.walked++;
+      if (walk_beat[i].renamed.eliminated) env.walked_eliminated++;
+      if (walk_beat[i].renamed.checkpoint_valid) env.walked_checkpoints++;
+    end
+    if (walk_beat.size() != 0) env.walk_beats++;
+    ports.walk_done = walk_done;
+  endfunction
+
+  // Walk the squashed entries from the next cycle on, after any not yet walked
+  function void start_walk(grt_tb_uop squashed[$], int cycle);
+    if (walking) env.nested_walks++;
+    foreach (squashed[i]) walk_queue.push_back(squashed[i]);
+    walking = 1'b1;
+    walk_from = cycle + 1;
+  endfunction
+
+  function void end_walk();
+    walk_queue.delete();
+    walking = 1'b0;
+    walk_started = 1'b0;
+  endfunction
+
   // Check the presented group against the captured payload
   function void present(grt_tb_ports ports, int cycle);
     bit [DecodeWidth-1:0] expected;
-    int checkpoints;
-    bit checkpoint_gap;
     expected = '0;
     foreach (stage3[i]) expected[stage3[i].slot] = 1'b1;
     if (ports.dispatch_valid != (stage3.size() != 0))
@@ -102,12 +161,11 @@ class grt_tb_dispatch;
         grt_tb_log::error($sformatf("presented slot %0d valid %b, expected slots %b", i,
                                     ports.dispatch_uop[i].valid, expected));
 
-    checkpoints = 0;
-    checkpoint_gap = 1'b0;
+    env.model.begin_part();
     foreach (stage3[i]) begin
       stage3[i].renamed = ports.dispatch_uop[stage3[i].slot];
       stage3[i].present_cycle = cycle;
-      env.model.present(stage3[i], checkpoints, checkpoint_gap);
+      env.model.present(stage3[i]);
       env.exec.dispatch(stage3[i], cycle);
       rob.push_back(stage3[i]);
       env.renamed++;
@@ -152,6 +210,8 @@ class grt_tb_dispatch;
     foreach (retiring[i]) begin
       uop = rob.pop_front();
       env.model.retire(uop, cycle);
+      if (uop.mispredict && !uop.resolved)
+        grt_tb_log::error($sformatf("testbench: mispredicted %s retired without its redirect", uop.describe()));
       if (!uop.renamed.eliminated && uop.result != uop.inst.result)
         grt_tb_log::error($sformatf("%s: retired result %h, expected %h", uop.describe(), uop.result, uop.inst.result));
       env.stream.release_before(uop.inst.pos + 1);
@@ -169,12 +229,15 @@ class grt_tb_dispatch;
         if (ports.take[i]) stage2.push_back(env.decoder.group[i]);
   endfunction
 
-  function void squash_younger(int uid);
+  // Squash younger entries and return them youngest first
+  function void squash_younger(int uid, ref grt_tb_uop squashed[$]);
     grt_tb_uop uop;
+    squashed.delete();
     while (rob.size() != 0 && rob[rob.size() - 1].uid > uid) begin
       uop = rob.pop_back();
       uop.squashed = 1'b1;
       env.model.squash(uop);
+      squashed.push_back(uop);
     end
   endfunction
 

@@ -31,7 +31,19 @@ class grt_tb_env;
   int stall_cycles[2];
   int fp_only_stalls;
   int checkpointless;
-  int retire_flushes;
+  int walks;
+  int nested_walks;
+  int empty_walks;
+  int walk_restores;
+  int walk_flushes;
+  int walk_beats;
+  int walked;
+  int walked_eliminated;
+  int walked_checkpoints;
+  int eliminated[2];
+  int count_fallbacks[2];
+  int queue_fallbacks[2];
+  int shared_releases[2];
   int flush_with_redirect;
   int wide_retire_redirects;
   int reset_takes;
@@ -39,11 +51,11 @@ class grt_tb_env;
   int last_retire_cycle;
   int throughput_renamed;
 
-  // Recovery to first correct-path take, 0 for a redirect and 1 for a flush
+  // Recovery to first correct-path take, 0 for a redirect, 1 for a flush and 2 for the done of a walk
   int recovery_cycle;
   int recovery_kind;
-  int resume_max[2];
-  int resume_count[2];
+  int resume_max[3];
+  int resume_count[3];
 
   function new(grt_tb_test test, grt_tb_knobs knobs);
     this.test = test;
@@ -109,6 +121,7 @@ class grt_tb_env;
     end
     test.cycle(this);
     dispatch.drive(ports, cycle);
+    if (dispatch.walking && decoder.hold_until < cycle) decoder.hold_until = cycle;
     exec.drive(ports, cycle);
     if (ports.flush && !knobs.redirect_with_flush) ports.redirect = '0;
     decoder.drive(ports, cycle);
@@ -154,6 +167,7 @@ class grt_tb_env;
     decoder.update(ports, recovery);
     if (ports.flush) recover_flush();
     else if (ports.redirect.valid) recover_redirect();
+    else if (dispatch.walk_done) finish_walk();
     exec.step(cycle);
     model.end_cycle(cycle);
 
@@ -167,9 +181,13 @@ class grt_tb_env;
   endfunction
 
   function void recover_flush();
+    grt_tb_uop squashed[$];
     flushes++;
+    grt_tb_log::trace("flush");
     if (ports.redirect.valid) flush_with_redirect++;
-    dispatch.squash_younger(-1);
+    if (dispatch.walking) walk_flushes++;
+    dispatch.end_walk();
+    dispatch.squash_younger(-1, squashed);
     exec.squash();
     model.flush(cycle);
     decoder.withdraw(dispatch.flush_resume_pos, cycle);
@@ -178,18 +196,37 @@ class grt_tb_env;
     recovery_kind = 1;
   endfunction
 
+  // Restore from a checkpoint, or walk the squashed entries
   function void recover_redirect();
     grt_tb_uop branch;
+    grt_tb_uop squashed[$];
     branch = exec.redirect_branch;
     redirects++;
+    grt_tb_log::trace($sformatf("redirect %s checkpoint %b/%0d", branch.describe(), branch.renamed.checkpoint_valid,
+                                branch.renamed.checkpoint));
     if (dispatch.retiring.size() == RetireWidth && decoder.offered) wide_retire_redirects++;
     branch.resolved = 1'b1;
-    dispatch.squash_younger(branch.uid);
+    dispatch.squash_younger(branch.uid, squashed);
     exec.squash();
     model.redirect(branch, dispatch.rob);
-    decoder.withdraw(branch.inst.pos + 1, cycle);
+    if (branch.wrong_path) decoder.withdraw_wrong_path(cycle);
+    else decoder.withdraw(branch.inst.pos + 1, cycle);
+    if (branch.renamed.checkpoint_valid) begin
+      if (dispatch.walking) walk_restores++;
+      dispatch.end_walk();
+      recovery_cycle = cycle;
+      recovery_kind = 0;
+    end else begin
+      walks++;
+      dispatch.start_walk(squashed, cycle);
+      recovery_cycle = -1;
+    end
+  endfunction
+
+  function void finish_walk();
+    dispatch.end_walk();
     recovery_cycle = cycle;
-    recovery_kind = 0;
+    recovery_kind = 2;
   endfunction
 
   function void measure_resume();
@@ -219,8 +256,13 @@ class grt_tb_env;
                                renamed, retired, redirects, flushes, resets, splits));
     grt_tb_log::info($sformatf("stall cycles integer %0d floating point %0d (floating point only %0d)",
                                stall_cycles[0], stall_cycles[1], fp_only_stalls));
-    grt_tb_log::info($sformatf("branches without checkpoint %0d, mispredicts flushed at retirement %0d",
-                               checkpointless, retire_flushes));
+    grt_tb_log::info($sformatf("branches without checkpoint %0d, walks %0d (nested %0d, empty %0d, ended by a restore %0d, by a flush %0d)",
+                               checkpointless, walks, nested_walks, empty_walks, walk_restores, walk_flushes));
+    grt_tb_log::info($sformatf("walked %0d entries in %0d beats, %0d eliminated moves and %0d checkpoints among them",
+                               walked, walk_beats, walked_eliminated, walked_checkpoints));
+    grt_tb_log::info($sformatf("eliminated %0d/%0d, fallbacks on the count %0d/%0d and on the queue %0d/%0d, shared releases %0d/%0d (integer/floating point)",
+                               eliminated[0], eliminated[1], count_fallbacks[0], count_fallbacks[1],
+                               queue_fallbacks[0], queue_fallbacks[1], shared_releases[0], shared_releases[1]));
     grt_tb_log::info($sformatf("flushes with a redirect %0d, redirects with eight retirements and a group %0d",
                                flush_with_redirect, wide_retire_redirects));
     grt_tb_log::info($sformatf("reorder buffer full in %0d cycles", dispatch.full_cycles));
@@ -231,6 +273,18 @@ class grt_tb_env;
     if (fp_only_stalls < knobs.min_fp_stalls)
       grt_tb_log::error($sformatf("floating-point free list ran dry in only %0d cycles", fp_only_stalls));
     if (resets < knobs.min_resets) grt_tb_log::error($sformatf("only %0d resets", resets));
+    if (walks < knobs.min_walks) grt_tb_log::error($sformatf("only %0d walks", walks));
+    if (walk_flushes < knobs.min_walk_flushes) grt_tb_log::error($sformatf("only %0d walks ended by a flush", walk_flushes));
+    if (eliminated[0] + eliminated[1] < knobs.min_eliminated)
+      grt_tb_log::error($sformatf("only %0d eliminated moves", eliminated[0] + eliminated[1]));
+    if (count_fallbacks[0] + count_fallbacks[1] < knobs.min_count_fallbacks)
+      grt_tb_log::error($sformatf("only %0d moves renamed as ordinary by the sharer count",
+                                  count_fallbacks[0] + count_fallbacks[1]));
+    if (queue_fallbacks[0] + queue_fallbacks[1] < knobs.min_queue_fallbacks)
+      grt_tb_log::error($sformatf("only %0d moves renamed as ordinary by queue room",
+                                  queue_fallbacks[0] + queue_fallbacks[1]));
+    if (shared_releases[0] + shared_releases[1] < knobs.min_shared_releases)
+      grt_tb_log::error($sformatf("only %0d releases of a shared tag", shared_releases[0] + shared_releases[1]));
     if (knobs.min_resets != 0) grt_tb_log::info($sformatf("groups taken in the first cycle after reset: %0d", reset_takes));
     test.finish(this);
     $display("PASS %s seed %0d", knobs.test_name, knobs.seed);

@@ -90,11 +90,11 @@ class grt_tb_exec;
         end
       end
 
-      // Resolve branches that hold a checkpoint
-      if (uop.renamed.checkpoint_valid && !uop.resolved) begin
+      // Resolve branches that hold a checkpoint, and pick the oldest mispredict
+      if (grt_tb_needs_checkpoint(uop.inst.decode) && !uop.resolved) begin
         if (uop.mispredict) begin
           if (redirect_branch == null || uop.uid < redirect_branch.uid) redirect_branch = uop;
-        end else if (resolutions.size() < resolve_limit) begin
+        end else if (uop.renamed.checkpoint_valid && resolutions.size() < resolve_limit) begin
           ports.resolve[(resolutions.size() + cycle) % ResolveWidth].valid = 1'b1;
           ports.resolve[(resolutions.size() + cycle) % ResolveWidth].checkpoint = uop.renamed.checkpoint;
           resolutions.push_back(uop);
@@ -102,10 +102,12 @@ class grt_tb_exec;
       end
     end
 
+    // Send the checkpoint field as garbage when there is none
     if (redirect_branch != null) begin
       ports.redirect.valid = 1'b1;
-      ports.redirect.checkpoint_valid = 1'b1;
-      ports.redirect.checkpoint = redirect_branch.renamed.checkpoint;
+      ports.redirect.checkpoint_valid = redirect_branch.renamed.checkpoint_valid;
+      ports.redirect.checkpoint = redirect_branch.renamed.checkpoint_valid ? redirect_branch.renamed.checkpoint :
+                                  grt_checkpoint_t'(rng.next());
     end
   endfunction
 
@@ -114,6 +116,7 @@ class grt_tb_exec;
     int d;
     foreach (wakeups[i]) begin
       d = int'(wakeups[i].renamed.dest.domain);
+      grt_tb_log::trace($sformatf("wakeup %s: domain %0d tag %0d", wakeups[i].describe(), d, wakeups[i].renamed.dest.tag));
       value[d][wakeups[i].renamed.dest.tag] = wakeups[i].result;
       written[d][wakeups[i].renamed.dest.tag] = 1'b1;
       wake_cycle[d][wakeups[i].renamed.dest.tag] = cycle;
@@ -136,6 +139,7 @@ class grt_tb_exec;
     bit [63:0] values[NumSources];
     grt_src_out_t source;
     int d;
+    int latency;
     for (int k = 0; k < NumSources; k++) begin
       values[k] = 64'd0;
       source = uop.renamed.src[k];
@@ -151,8 +155,11 @@ class grt_tb_exec;
                                     source.tag, values[k], uop.inst.source_value[k]));
     end
     uop.result = uop.inst.compute(values);
-    uop.done_cycle = cycle + (uop.inst.latency != 0 ? uop.inst.latency :
-                              rng.range(knobs.latency_min, knobs.latency_max));
+    if (uop.inst.latency != 0) latency = uop.inst.latency;
+    else if (uop.renamed.checkpoint_valid && !uop.mispredict && knobs.branch_latency_max != 0)
+      latency = rng.range(knobs.branch_latency_min, knobs.branch_latency_max);
+    else latency = rng.range(knobs.latency_min, knobs.latency_max);
+    uop.done_cycle = cycle + latency;
   endfunction
 
   // Issue ready micro-ops and complete finished ones
@@ -173,7 +180,7 @@ class grt_tb_exec;
       uop = running[i];
       if (uop.done_cycle > cycle) continue;
       if (uop.has_dest() && !uop.written_back) continue;
-      if (uop.renamed.checkpoint_valid && !uop.resolved) continue;
+      if ((uop.renamed.checkpoint_valid || uop.mispredict) && !uop.resolved) continue;
       uop.completed = 1'b1;
       running.delete(i);
       i--;

@@ -21,6 +21,11 @@ class grt_tb_knobs;
   int hot_register_rate = 500;
   int fma_burst_rate = 0;
 
+  // Move forms, indexed by grt_tb_move_e
+  int move_form_weight[$] = '{2, 1, 1, 1, 1, 0};
+  int move_chain_rate = 0;
+  int move_shared_rate = 0;
+
   // Dispatch and reorder buffer
   int rob_entries = 256;
   int dispatch_ready_rate = 850;
@@ -36,6 +41,15 @@ class grt_tb_knobs;
   int resolve_stall_rate = 100;
   bit redirect_with_flush = 1'b1;
 
+  // Correct branches with a checkpoint hold it this long, 0 for the normal latency
+  int branch_latency_min = 0;
+  int branch_latency_max = 0;
+
+  // Walk beats of the reorder buffer
+  int walk_beat_min = 1;
+  int walk_beat_max = WalkWidth;
+  int walk_idle_rate = 250;
+
   // Reset in traffic, 0 for none
   int reset_interval = 0;
   int reset_cycles_max = 4;
@@ -44,7 +58,6 @@ class grt_tb_knobs;
   // Checks that can be relaxed by a directed test
   bit check_tag_order = 1'b1;
   bit check_take_stall = 1'b1;
-  bit elimination_built = 1'b0;
 
   // Minimum event counts for the test to count
   int min_redirects = 0;
@@ -52,12 +65,19 @@ class grt_tb_knobs;
   int min_splits = 0;
   int min_fp_stalls = 0;
   int min_resets = 0;
+  int min_walks = 0;
+  int min_walk_flushes = 0;
+  int min_eliminated = 0;
+  int min_count_fallbacks = 0;
+  int min_queue_fallbacks = 0;
+  int min_shared_releases = 0;
 
   // Measurements
   int throughput_start = -1;
   real throughput_min = 0.0;
   int redirect_resume_max = 0;
   int flush_resume_max = 0;
+  int walk_resume_max = 0;
 
   // Set a mix weight by kind
   function void weight(grt_tb_kind_e kind, int value);

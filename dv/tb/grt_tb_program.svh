@@ -9,7 +9,9 @@ class grt_tb_program;
   grt_tb_inst entries[$];
   int base;
   int burst;
+  int last_move_dest[2];
   grt_tb_inst script[$];
+  grt_tb_inst wrong_script[$];
 
   function new(grt_tb_knobs knobs);
     this.knobs = knobs;
@@ -27,6 +29,7 @@ class grt_tb_program;
     entries.delete();
     base = 0;
     burst = 0;
+    last_move_dest = '{-1, -1};
   endfunction
 
   // Return the correct-path micro-op at a position, generating it in order
@@ -51,7 +54,7 @@ class grt_tb_program;
 
   function grt_tb_inst make_wrong_path(int uid);
     grt_tb_inst inst;
-    inst = make_random();
+    inst = wrong_script.size() != 0 ? wrong_script.pop_front() : make_random();
     inst.hash_id = grt_tb_mix(~64'(uid));
     return inst;
   endfunction
@@ -84,6 +87,15 @@ class grt_tb_program;
   function int int_dest();
     if (rng.chance(knobs.x0_dest_rate)) return 0;
     return pick_register(GRT_DOMAIN_INT);
+  endfunction
+
+  // Read the last move's destination to build chains, or one shared register outside the hot set
+  function int move_source(grt_domain_e domain);
+    int d;
+    d = int'(domain);
+    if (last_move_dest[d] >= 0 && rng.chance(knobs.move_chain_rate)) return last_move_dest[d];
+    if (rng.chance(knobs.move_shared_rate)) return d == 0 ? 7 : 6;
+    return pick_register(domain);
   endfunction
 
   function grt_tb_inst make_random();
@@ -167,35 +179,43 @@ class grt_tb_program;
         end
       end
       GRT_TB_MOVE: begin
-        variant = rng.range(0, 5);
         inst.decode.move = 1'b1;
         inst.copy = 1'b1;
-        case (variant)
-          0, 1: begin
+        case (grt_tb_move_e'(rng.pick(knobs.move_form_weight)))
+          GRT_TB_MV: begin
             inst.name = "mv";
+            inst.set_source(0, GRT_DOMAIN_INT, move_source(GRT_DOMAIN_INT));
             inst.set_dest(GRT_DOMAIN_INT, pick_register(GRT_DOMAIN_INT));
-            inst.set_source(0, GRT_DOMAIN_INT, pick_register(GRT_DOMAIN_INT));
+            last_move_dest[0] = int'(inst.decode.dest.index);
           end
-          2: begin
+          GRT_TB_LI: begin
             inst.name = "li";
             inst.set_dest(GRT_DOMAIN_INT, pick_register(GRT_DOMAIN_INT));
             inst.set_source(0, GRT_DOMAIN_INT, 0);
           end
-          3: begin
+          GRT_TB_MV_X0: begin
             inst.name = "addi x0";
             inst.set_dest(GRT_DOMAIN_INT, 0);
             inst.set_source(0, GRT_DOMAIN_INT, pick_register(GRT_DOMAIN_INT));
           end
-          4: begin
+          GRT_TB_MV_SELF: begin
             index = pick_register(GRT_DOMAIN_INT);
             inst.name = "mv self";
             inst.set_dest(GRT_DOMAIN_INT, index);
             inst.set_source(0, GRT_DOMAIN_INT, index);
           end
-          default: begin
-            index = pick_register(GRT_DOMAIN_FP);
+          GRT_TB_FMV: begin
+            index = move_source(GRT_DOMAIN_FP);
             inst.name = "fmv.d";
             inst.set_dest(GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+            inst.set_source(0, GRT_DOMAIN_FP, index);
+            inst.set_source(1, GRT_DOMAIN_FP, index);
+            last_move_dest[1] = int'(inst.decode.dest.index);
+          end
+          default: begin
+            index = pick_register(GRT_DOMAIN_FP);
+            inst.name = "fmv.d self";
+            inst.set_dest(GRT_DOMAIN_FP, index);
             inst.set_source(0, GRT_DOMAIN_FP, index);
             inst.set_source(1, GRT_DOMAIN_FP, index);
           end

@@ -70,6 +70,63 @@ class grt_tb_random_reset extends grt_tb_test;
   endfunction
 endclass
 
+class grt_tb_random_moves extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 7;
+    knobs.cycles = 20000;
+    knobs.mix_weight = '{20, 6, 4, 4, 2, 8, 3, 4, 30, 12, 2, 2};
+    knobs.move_form_weight = '{6, 1, 1, 1, 5, 1};
+    knobs.move_chain_rate = 350;
+    knobs.move_shared_rate = 250;
+    knobs.mispredict_rate = 60;
+    knobs.exception_rate = 3;
+    knobs.dispatch_ready_rate = 750;
+    knobs.retire_max = 6;
+    knobs.retire_idle_rate = 150;
+    knobs.branch_latency_min = 5;
+    knobs.branch_latency_max = 40;
+    knobs.min_redirects = 20;
+    knobs.min_walks = 50;
+    knobs.min_walk_flushes = 3;
+    knobs.min_flushes = 30;
+    knobs.min_eliminated = 4000;
+    knobs.min_count_fallbacks = 600;
+    knobs.min_queue_fallbacks = 600;
+    knobs.min_shared_releases = 2000;
+  endfunction
+endclass
+
+class grt_tb_random_walk extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 8;
+    knobs.cycles = 20000;
+    knobs.mix_weight = '{30, 8, 5, 4, 2, 8, 3, 4, 10, 15, 2, 3};
+    knobs.move_chain_rate = 200;
+    knobs.move_shared_rate = 100;
+    knobs.mispredict_rate = 80;
+    knobs.exception_rate = 8;
+    knobs.branch_latency_min = 40;
+    knobs.branch_latency_max = 150;
+    knobs.walk_idle_rate = 300;
+    knobs.min_redirects = 150;
+    knobs.min_walks = 90;
+    knobs.min_walk_flushes = 5;
+    knobs.min_flushes = 20;
+    knobs.min_eliminated = 1000;
+  endfunction
+
+  // Most mispredicts must walk
+  virtual function void finish(grt_tb_env env);
+    $display("walks %0d of %0d redirects, %0d entries walked, walk resume %0d cycles after done",
+             env.walks, env.redirects, env.walked, env.resume_max[2]);
+    if (env.walks * 2 <= env.redirects)
+      grt_tb_log::error($sformatf("only %0d of %0d redirects walked", env.walks, env.redirects));
+    if (env.walked_eliminated == 0 || env.walked_checkpoints == 0)
+      grt_tb_log::error($sformatf("walked %0d eliminated moves and %0d checkpoints", env.walked_eliminated,
+                                  env.walked_checkpoints));
+  endfunction
+endclass
+
 class grt_tb_perf_int extends grt_tb_test;
   virtual function void configure(grt_tb_knobs knobs);
     knobs.seed = 5;
@@ -114,6 +171,7 @@ class grt_tb_perf_redirect extends grt_tb_test;
     knobs.latency_max = 8;
     knobs.redirect_resume_max = 2;
     knobs.flush_resume_max = 3;
+    knobs.walk_resume_max = 1;
     knobs.min_redirects = 100;
     knobs.min_flushes = 50;
   endfunction
@@ -121,7 +179,12 @@ class grt_tb_perf_redirect extends grt_tb_test;
   virtual function void finish(grt_tb_env env);
     $display("redirect resume %0d cycles (%0d redirects measured)", env.resume_max[0], env.resume_count[0]);
     $display("flush resume %0d cycles (%0d flushes measured)", env.resume_max[1], env.resume_count[1]);
-    if (env.resume_count[0] == 0 || env.resume_count[1] == 0) grt_tb_log::error("no recovery was measured");
+    $display("walk resume %0d cycles after done (%0d walks measured)", env.resume_max[2], env.resume_count[2]);
+    if (env.resume_count[0] == 0 || env.resume_count[1] == 0 || env.resume_count[2] == 0)
+      grt_tb_log::error("no recovery was measured");
+    if (env.resume_max[2] > env.knobs.walk_resume_max)
+      grt_tb_log::error($sformatf("walk resume %0d cycles after done is above %0d", env.resume_max[2],
+                                  env.knobs.walk_resume_max));
     if (env.resume_max[0] > env.knobs.redirect_resume_max)
       grt_tb_log::error($sformatf("redirect resume %0d cycles is above %0d", env.resume_max[0],
                                   env.knobs.redirect_resume_max));
@@ -137,6 +200,8 @@ function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit 
   grt_tb_random_mix random_mix;
   grt_tb_random_fp random_fp;
   grt_tb_random_reset random_reset;
+  grt_tb_random_moves random_moves;
+  grt_tb_random_walk random_walk;
   grt_tb_perf_int perf_int;
   grt_tb_perf_redirect perf_redirect;
   grt_tb_test test;
@@ -158,6 +223,14 @@ function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit 
     "random_reset": begin
       random_reset = new();
       test = random_reset;
+    end
+    "random_moves": begin
+      random_moves = new();
+      test = random_moves;
+    end
+    "random_walk": begin
+      random_walk = new();
+      test = random_walk;
     end
     "perf_int": begin
       perf_int = new();

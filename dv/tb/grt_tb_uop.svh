@@ -48,12 +48,23 @@ class grt_tb_uop;
   int head_after[2];
   int pop_position[2];
   bit squashed;
+  bit walked;
+  int retire_cycle = -1;
   bit source_ready[NumSources];
   int done_cycle;
   bit written_back;
   bit resolved;
   bit completed;
   bit [63:0] result;
+
+  // Elimination decision as the model made it, the root numbered by tag or by 1000 plus a fresh slot
+  bit candidate;
+  int root = -1;
+  int root_count;
+  int root_sharers;
+  int queue_length;
+  int earlier_candidates;
+  int earlier_eliminated;
 
   function bit has_dest();
     return renamed.dest.valid && !renamed.eliminated;

@@ -19,6 +19,17 @@ typedef enum int {
   GRT_TB_KINDS
 } grt_tb_kind_e;
 
+// Move forms of the generator
+typedef enum int {
+  GRT_TB_MV,
+  GRT_TB_LI,
+  GRT_TB_MV_X0,
+  GRT_TB_MV_SELF,
+  GRT_TB_FMV,
+  GRT_TB_FMV_SELF,
+  GRT_TB_MOVE_FORMS
+} grt_tb_move_e;
+
 // Error and progress reports
 class grt_tb_log;
   static int cycle;
@@ -32,6 +43,11 @@ class grt_tb_log;
 
   static function void info(string message);
     $display("[%0d] %s", cycle, message);
+  endfunction
+
+  // Print a trace line when the run has +trace
+  static function void trace(string message);
+    if ($test$plusargs("trace")) $display("[%0d] %s", cycle, message);
   endfunction
 endclass
 
@@ -49,6 +65,12 @@ endfunction
 
 function automatic bit grt_tb_needs_checkpoint(grt_decode_uop_t decode);
   return decode.valid && (decode.branch == GRT_BRANCH_COND || decode.branch == GRT_BRANCH_JALR);
+endfunction
+
+// A move that the block must consider for elimination
+function automatic bit grt_tb_move_candidate(grt_decode_uop_t decode);
+  return decode.valid && decode.move && grt_tb_renamed(decode.dest) && grt_tb_renamed(decode.src[0]) &&
+         decode.src[0].domain == decode.dest.domain && decode.src[0].index != decode.dest.index;
 endfunction
 
 function automatic string grt_tb_register(grt_domain_e domain, int index);

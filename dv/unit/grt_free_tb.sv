@@ -486,6 +486,7 @@ module grt_free_tb
     .recover_free_checkpoint_s2,
     .recover_free_restore_ex,
     .recover_free_flush_r2,
+    .recover_free_rewind_wk('0),
     .retire_free_advance_r1,
     .retire_free_push_r2,
     .free_status_count

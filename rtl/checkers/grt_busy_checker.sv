@@ -15,9 +15,10 @@ module grt_busy_checker
     input logic                           rename_busy_commit_s2,
     input logic        [ DecodeWidth-1:0] rename_busy_alloc_s2,
     input grt_tag_t    [ DecodeWidth-1:0] rename_busy_alloc_tag_s2,
+    input logic        [ DecodeWidth-1:0] rename_busy_slot_ready_s2,
+    input logic        [MapReadPorts-1:0] busy_mvelim_root_ready_s2,
     input logic        [     NumPhys-1:0] tag_ready_s2,
-    input logic        [ DecodeWidth-1:0] departed_ready_s2,
-    input logic        [ DecodeWidth-1:0] departed_load_ready_s2
+    input logic        [ DecodeWidth-1:0] departed_ready_s2
 );
 
   localparam int unsigned TagSpace = 2 ** TagBits;
@@ -27,6 +28,8 @@ module grt_busy_checker
   logic [WakeupWidth-1:0] wakeup_set_wb;
   logic [MapReadPorts-1:0] read_expect_s2;
   logic [MapReadPorts-1:0] departed_expect_s2;
+  logic [MapReadPorts-1:0] root_expect_s2;
+  logic [MapReadPorts-1:0] group_expect_s2;
   logic [DecodeWidth-1:0] departed_next_s2;
 
   // Previous-cycle events
@@ -68,17 +71,24 @@ module grt_busy_checker
     end
     for (int unsigned p = 0; p < MapReadPorts; p++) begin
       automatic int unsigned slot = int'(rename_busy_lookup_s2[p].bypass.departed_slot);
+      automatic int unsigned group_slot = int'(rename_busy_lookup_s2[p].bypass.group_slot);
       read_expect_s2[p] = tag_ready_all_s2[map_busy_read_tag_s2[p]] ||
           woken(map_busy_read_tag_s2[p]);
       departed_expect_s2[p] = (slot < DecodeWidth) &&
           (departed_ready_s2[slot%DecodeWidth] || departed_woken_wb[slot%DecodeWidth]);
+      root_expect_s2[p] = rename_busy_lookup_s2[p].bypass.departed_hit ? departed_expect_s2[p] :
+          read_expect_s2[p];
+      root_expect_s2[p] &= rename_busy_lookup_s2[p].valid &&
+          !rename_busy_lookup_s2[p].bypass.group_hit;
+      group_expect_s2[p] = (group_slot < DecodeWidth) &&
+          rename_busy_slot_ready_s2[group_slot%DecodeWidth];
     end
   end
 
   // Remember this cycle's updates
   always_comb begin
     for (int unsigned i = 0; i < DecodeWidth; i++) begin
-      departed_next_s2[i] = rename_busy_commit_s2 ? departed_load_ready_s2[i] :
+      departed_next_s2[i] = rename_busy_commit_s2 ? rename_busy_slot_ready_s2[i] :
           departed_ready_s2[i] || departed_woken_wb[i];
     end
   end
@@ -140,8 +150,8 @@ module grt_busy_checker
 
     // Last-departed ready bits
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rename_busy_commit_s2 && rename_busy_alloc_s2[i] |-> !departed_load_ready_s2[i])
-    else $error("slot %0d: allocated slot loads a ready bit", i);
+        rename_busy_commit_s2 && rename_busy_alloc_s2[i] |-> !rename_busy_slot_ready_s2[i])
+    else $error("slot %0d: allocating slot is marked ready", i);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         departed_ready_s2[i] == departed_expect_q[i])
@@ -165,10 +175,24 @@ module grt_busy_checker
     else $error("lookup %0d: departed slot out of range", p);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rename_busy_commit_s2 &&
-        (!rename_busy_lookup_s2[p].valid || rename_busy_lookup_s2[p].bypass.group_hit) |->
-        !busy_rename_ready_s2[p])
-    else $error("lookup %0d: ready without a map or departed source", p);
+        rename_busy_commit_s2 && !rename_busy_lookup_s2[p].valid |-> !busy_rename_ready_s2[p])
+    else $error("lookup %0d: ready without a lookup", p);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rename_busy_commit_s2 && rename_busy_lookup_s2[p].valid &&
+        rename_busy_lookup_s2[p].bypass.group_hit |->
+        busy_rename_ready_s2[p] == group_expect_s2[p])
+    else $error("lookup %0d: group hit does not follow the slot ready bit", p);
+
+    // Root ready bits
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rename_busy_commit_s2 |-> busy_mvelim_root_ready_s2[p] == root_expect_s2[p])
+    else $error("lookup %0d: wrong root ready bit", p);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !rename_busy_lookup_s2[p].bypass.group_hit |->
+        busy_rename_ready_s2[p] == busy_mvelim_root_ready_s2[p])
+    else $error("lookup %0d: lookup and root ready bits differ without a group hit", p);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rename_busy_commit_s2 && rename_busy_lookup_s2[p].valid &&
@@ -191,17 +215,18 @@ endmodule
 bind grt_busy grt_busy_checker #(
     .NumPhys(NumPhys)
 ) u_grt_busy_checker (
-    .clk_i                   (clk_i),
-    .rst_ni                  (rst_ni),
-    .exec_busy_wakeup_wb     (exec_busy_wakeup_wb),
-    .rename_busy_lookup_s2   (rename_busy_lookup_s2),
-    .map_busy_read_tag_s2    (map_busy_read_tag_s2),
-    .map_busy_departed_tag_s2(map_busy_departed_tag_s2),
-    .busy_rename_ready_s2    (busy_rename_ready_s2),
-    .rename_busy_commit_s2   (rename_busy_commit_s2),
-    .rename_busy_alloc_s2    (rename_busy_alloc_s2),
-    .rename_busy_alloc_tag_s2(rename_busy_alloc_tag_s2),
-    .tag_ready_s2            (tag_ready_s2),
-    .departed_ready_s2       (departed_ready_s2),
-    .departed_load_ready_s2  (departed_load_ready_s2)
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .exec_busy_wakeup_wb      (exec_busy_wakeup_wb),
+    .rename_busy_lookup_s2    (rename_busy_lookup_s2),
+    .map_busy_read_tag_s2     (map_busy_read_tag_s2),
+    .map_busy_departed_tag_s2 (map_busy_departed_tag_s2),
+    .busy_rename_ready_s2     (busy_rename_ready_s2),
+    .rename_busy_commit_s2    (rename_busy_commit_s2),
+    .rename_busy_alloc_s2     (rename_busy_alloc_s2),
+    .rename_busy_alloc_tag_s2 (rename_busy_alloc_tag_s2),
+    .rename_busy_slot_ready_s2(rename_busy_slot_ready_s2),
+    .busy_mvelim_root_ready_s2(busy_mvelim_root_ready_s2),
+    .tag_ready_s2             (tag_ready_s2),
+    .departed_ready_s2        (departed_ready_s2)
 );

@@ -17,6 +17,9 @@ module grt_free_checker
     input grt_tag_t              [        DecodeWidth-1:0]              free_rename_tag_s2,
     input logic                                                         free_rename_stall_s2,
     input grt_checkpoint_write_t [CheckpointsPerGroup-1:0]              recover_free_checkpoint_s2,
+    input logic                                                         recover_free_restore_valid,
+    input logic                                                         recover_free_flush_r2,
+    input grt_retire_count_t                                            recover_free_rewind_wk,
     input grt_retire_count_t                                            retire_free_advance_r1,
     input grt_free_push_t                                               retire_free_push_r2,
     input logic                  [        PointerBits-1:0]              head_q,
@@ -42,6 +45,14 @@ module grt_free_checker
   int tail_span;
   int head_span;
   int pop_count;
+  int rewind_amount;
+  logic rewind_alone;
+
+  // Head and rewind of the previous cycle
+  logic rewind_last;
+  int rewind_amount_last;
+  int rewind_span;
+  logic [PointerBits-1:0] head_last;
 
   // Waive the reset check
   // The asynchronous reset sampled by disable iff is reported as a synchronous use.
@@ -49,10 +60,29 @@ module grt_free_checker
 
   // Distances between the pointers
   always_comb begin
-    count_span = distance(tail_q, head_q);
-    tail_span  = distance(tail_q, committed_q);
-    head_span  = distance(head_q, committed_q);
-    pop_count  = $countones(rename_free_alloc_s2);
+    count_span  = distance(tail_q, head_q);
+    tail_span   = distance(tail_q, committed_q);
+    head_span   = distance(head_q, committed_q);
+    pop_count   = $countones(rename_free_alloc_s2);
+    rewind_span = distance(head_last, head_q);
+  end
+
+  assign rewind_amount = int'(recover_free_rewind_wk);
+  assign rewind_alone = recover_free_rewind_wk != '0 && !recover_free_restore_valid
+                        && !recover_free_flush_r2;
+
+  // Remember the head across a rewind
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rewind_last <= 1'b0;
+    end else begin
+      rewind_last <= rewind_alone;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rewind_amount_last <= rewind_amount;
+    head_last          <= head_q;
   end
 
   // Free count
@@ -126,6 +156,22 @@ module grt_free_checker
     else $error("push %0d: tag %0d out of range", k, retire_free_push_r2.tag[k]);
   end
 
+  // Walk rewind
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rewind_amount <= WalkWidth)
+  else $error("rewind count %0d", recover_free_rewind_wk);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recover_free_rewind_wk != '0 |-> !rename_free_commit_s2)
+  else $error("rewind in a commit cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rewind_alone |-> rewind_amount <= head_span)
+  else $error("rewind by %0d behind the committed head", recover_free_rewind_wk);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rewind_last |-> reload_q && rewind_span == rewind_amount_last)
+  else $error("head did not move back by the rewind count");
+
   // Window against the array
   // Every free position the window covers must hold the same tag as the array.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_window
@@ -161,6 +207,9 @@ bind grt_free grt_free_checker #(
     .free_rename_tag_s2        (free_rename_tag_s2),
     .free_rename_stall_s2      (free_rename_stall_s2),
     .recover_free_checkpoint_s2(recover_free_checkpoint_s2),
+    .recover_free_restore_valid(recover_free_restore_ex.valid),
+    .recover_free_flush_r2     (recover_free_flush_r2),
+    .recover_free_rewind_wk    (recover_free_rewind_wk),
     .retire_free_advance_r1    (retire_free_advance_r1),
     .retire_free_push_r2       (retire_free_push_r2),
     .head_q                    (head_q),

@@ -16,6 +16,7 @@ module grt_map_checker
     input grt_checkpoint_write_t [CheckpointsPerGroup-1:0] recover_map_checkpoint_s2,
     input grt_checkpoint_ref_t recover_map_restore_ex,
     input logic recover_map_flush_r2,
+    input grt_rob_entry_t [WalkWidth-1:0] recover_map_walk_wk,
     input grt_map_write_t [RetireWidth-1:0] retire_map_write_r1,
     input logic [DecodeWidth-1:0] slot_dest_s2,
     input grt_tag_t [ArchRegs-1:FirstIndex] speculative_map_q,
@@ -42,6 +43,29 @@ module grt_map_checker
   grt_tag_t [ArchRegs-1:FirstIndex] restore_map;
 
   assign restore_map = checkpoint_map_q[recover_map_restore_ex.checkpoint];
+
+  // Expected map after a walk beat
+  // Entries are applied youngest first, so each later entry overwrites an earlier one.
+  logic     [        WalkWidth-1:0] walk_entry;
+  logic                             walk_any;
+  grt_tag_t [ArchRegs-1:FirstIndex] walk_map;
+
+  always_comb begin
+    walk_any = 1'b0;
+    walk_map = speculative_map_q;
+    for (int unsigned e = 0; e < WalkWidth; e++) begin
+      walk_entry[e] = recover_map_walk_wk[e].valid && recover_map_walk_wk[e].dest.valid
+                      && (recover_map_walk_wk[e].dest.domain == Domain);
+      if (walk_entry[e]) begin
+        walk_any = 1'b1;
+        for (int r = FirstIndex; r < ArchRegs; r++) begin
+          if (recover_map_walk_wk[e].dest.index == grt_reg_t'(r)) begin
+            walk_map[r] = recover_map_walk_wk[e].dest.old_tag;
+          end
+        end
+      end
+    end
+  end
 
   // Expected in-group writers
   logic      [DecodeWidth-1:0] dest_younger;
@@ -101,15 +125,29 @@ module grt_map_checker
   // Recovery never meets a commit
   a_commit_alone :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    rename_map_commit_s2 |-> !recover_map_restore_ex.valid && !recover_map_flush_r2);
+    rename_map_commit_s2 |-> !recover_map_restore_ex.valid && !recover_map_flush_r2 && !walk_any);
 
   // Hold the map when idle
   a_map_stable :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    !rename_map_commit_s2 && !recover_map_restore_ex.valid && !recover_map_flush_r2
+    !rename_map_commit_s2 && !recover_map_restore_ex.valid && !recover_map_flush_r2 && !walk_any
     |=> $stable(
       speculative_map_q
   ));
+
+  // Write old tags back on a walk beat
+  a_walk_write :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    walk_any && !recover_map_restore_ex.valid && !recover_map_flush_r2
+    |=> speculative_map_q == $past(
+      walk_map
+  ));
+
+  for (genvar e = 0; e < WalkWidth; e++) begin : g_walk
+    a_walk_index :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      walk_entry[e] |-> index_valid[recover_map_walk_wk[e].dest.index]);
+  end
 
   // Copy on flush and restore
   a_flush_copy :
@@ -245,6 +283,7 @@ bind grt_map_table grt_map_checker #(
     .recover_map_checkpoint_s2(recover_map_checkpoint_s2),
     .recover_map_restore_ex   (recover_map_restore_ex),
     .recover_map_flush_r2     (recover_map_flush_r2),
+    .recover_map_walk_wk      (recover_map_walk_wk),
     .retire_map_write_r1      (retire_map_write_r1),
     .slot_dest_s2             (slot_dest_s2),
     .speculative_map_q        (speculative_map_q),

@@ -26,6 +26,7 @@ module grt_rename_checker
   input logic                                                  rob_rename_flush_rt,
   input grt_checkpoint_write_t [CheckpointsPerGroup-1:0]       recover_map_checkpoint_s2,
   input grt_checkpoint_ref_t                                   recover_map_restore_ex,
+  input grt_rob_entry_t      [  WalkWidth-1:0]                 recover_map_walk_wk,
   input logic                [ NumDomains-1:0]                 rename_status_stall_s2
 );
 
@@ -116,6 +117,13 @@ module grt_rename_checker
               <= 1'b0;
         end
       end
+      for (int entry = 0; entry < WalkWidth; entry++) begin
+        if (recover_map_walk_wk[entry].valid && recover_map_walk_wk[entry].dest.valid
+            && !recover_map_walk_wk[entry].eliminated) begin
+          inflight_q[recover_map_walk_wk[entry].dest.domain][recover_map_walk_wk[entry].dest.tag]
+              <= 1'b0;
+        end
+      end
       if (rob_rename_flush_rt) begin
         inflight_q <= '0;
       end else if (recover_map_restore_ex.valid) begin
@@ -149,6 +157,11 @@ module grt_rename_checker
       for (int port = 0; port < ResolveWidth; port++) begin
         if (branch_rename_resolve_ex[port].valid) begin
           held_q[branch_rename_resolve_ex[port].checkpoint] <= 1'b0;
+        end
+      end
+      for (int entry = 0; entry < WalkWidth; entry++) begin
+        if (recover_map_walk_wk[entry].valid && recover_map_walk_wk[entry].checkpoint_valid) begin
+          held_q[recover_map_walk_wk[entry].checkpoint] <= 1'b0;
         end
       end
       if (rob_rename_flush_rt) begin
@@ -219,5 +232,6 @@ bind grt_rename grt_rename_checker u_grt_rename_checker (
   .rob_rename_flush_rt      (rob_rename_flush_rt),
   .recover_map_checkpoint_s2(recover_map_checkpoint_s2),
   .recover_map_restore_ex   (recover_map_restore_ex),
+  .recover_map_walk_wk      (recover_map_walk_wk),
   .rename_status_stall_s2   (rename_status_stall_s2)
 );

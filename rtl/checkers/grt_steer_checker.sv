@@ -14,6 +14,25 @@ module grt_steer_checker
     input grt_steer_group_t                        steer_rename_group_s1
 );
 
+  // Test for a renamed operand of this build
+  function automatic logic renamed(grt_operand_t operand);
+    return operand.valid && int'(operand.domain) < NumDomains &&
+        !(operand.domain == GRT_DOMAIN_INT && operand.index == '0);
+  endfunction
+
+  // Apply the candidate rule to one decode slot
+  function automatic logic candidate(int slot);
+    grt_operand_t dest;
+    grt_operand_t source;
+    logic both_renamed;
+    dest = decode_steer_uop_s1[slot].dest;
+    source = decode_steer_uop_s1[slot].src[0];
+    both_renamed = renamed(dest) && renamed(source);
+    return decode_steer_uop_s1[slot].valid && decode_steer_uop_s1[slot].move && both_renamed &&
+        source.domain == dest.domain && source.index != dest.index &&
+        dest.domain inside {GRT_DOMAIN_INT, GRT_DOMAIN_FP};
+  endfunction
+
   // Sample at the clock edge of the top, where it also holds off in reset, because grt_steer
   // has no clock and its inputs only count where a flop takes them.
   always @(posedge clk_i) begin
@@ -91,6 +110,52 @@ module grt_steer_checker
           end
         end
       end
+
+      // Check candidates and chain roots
+      for (int i = 0; i < DecodeWidth; i++) begin
+        logic move;
+        grt_port_t root_port;
+        grt_domain_e domain;
+        int root;
+        move = steer_rename_group_s1.slot[i].move;
+        root_port = steer_rename_group_s1.slot[i].root_port;
+        assert (move == (steer_rename_take_s1[i] && candidate(i)))
+        else $error("slot %0d move flag %0b disagrees with the candidate rule", i, move);
+        root = i;
+        if (move) begin
+          for (int step = 0; step < DecodeWidth; step++) begin
+            grt_domain_e source_domain;
+            grt_reg_t source_index;
+            int producer;
+            source_domain = decode_steer_uop_s1[root].src[0].domain;
+            source_index = decode_steer_uop_s1[root].src[0].index;
+            producer = -1;
+            for (int j = 0; j < root; j++) begin
+              grt_operand_t dest;
+              logic writer;
+              dest   = decode_steer_uop_s1[j].dest;
+              writer = renamed(dest);
+              if (steer_rename_take_s1[j] && writer && dest.domain == source_domain &&
+                  dest.index == source_index) begin
+                producer = j;
+              end
+            end
+            if (producer >= 0 && candidate(producer)) begin
+              root = producer;
+            end
+          end
+          domain = decode_steer_uop_s1[i].dest.domain;
+          assert (root_port == steer_rename_group_s1.slot[root].src[0].port &&
+                      steer_rename_group_s1.lookup[domain][root_port].valid &&
+                      steer_rename_group_s1.lookup[domain][root_port].index ==
+                      decode_steer_uop_s1[root].src[0].index)
+          else $error("slot %0d root port %0d, expected the port of slot %0d", i, root_port, root);
+        end else begin
+          assert (root_port == '0)
+          else $error("slot %0d root port %0d without a candidate", i, root_port);
+        end
+      end
+
       for (int d = 0; d < NumDomains; d++) begin
         for (int p = 0; p < MapReadPorts; p++) begin
           assert (!(steer_rename_group_s1.lookup[d][p].bypass.group_hit &&
