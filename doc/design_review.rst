@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by working concrete cases through it.
 Every fault below was shown with its failing case, and the plan was fixed.
 The last column names the test or run that covers the fix.
-A row whose feature is not built yet names the test planned for it and says so.
+A row whose run does not exist yet names the run planned for it.
 
 First review
 ------------
@@ -37,7 +37,7 @@ First review
      - li a0, 0 matches the move pattern although x0 has no tag. The hint addi x0, a1, 0 raises a1's count with no mapping behind it, and mv a0, a0 both raises and releases one tag.
      - High
      - Only moves with rd and rs other than x0 and rd different from rs are candidates.
-     - planned ``dir_move_forms`` (elimination not built yet)
+     - ``dir_move_forms``
    * - DR-5
      - A wrong-path group of six FMAs is split. A redirect arrives while slots 4 and 5 wait. A decoder that holds the group lets them in as correct-path work, and one that drops it leaves a stale taken-slot record that drops slots of the next group.
      - High
@@ -57,12 +57,12 @@ First review
      - A walk is under way when an older branch without a checkpoint redirects. Restarting from the youngest entry walks entries twice, and ignoring the beat of that cycle never walks eight of them.
      - High
      - The beat of that cycle is applied and the reorder buffer carries on from the next unwalked entry. A checkpoint restore or a flush ends a walk.
-     - planned ``dir_walk_nested`` (walk not built yet)
+     - ``dir_walk_nested``, ``dir_walk_checkpoint``, ``dir_walk_flush``
    * - DR-9
      - Chained elimination decisions (mv a1, a0 behind addi a0, a0, 1 and so on) put a count read, an add and a compare per slot on the pop-index path, about 5.9 ns.
      - High
      - No decision waits on a tag computed in S2. Fresh roots count zero, map and last-departed roots are looked up from registered tags, and the group decides as one prefix.
-     - planned synthesis timing run (elimination not built yet)
+     - decisions checked by ``mvelim.random``; timing by the planned ASAP7 synthesis run
    * - DR-10
      - With two checkpoints per group, throughput is 5.45 micro-ops per cycle at 20% branch density, and a search loop with three branches per group renames 3.0 per cycle.
      - High
@@ -77,12 +77,12 @@ First review
      - One-cycle retirement chains eight count updates of one tag after a count read, then compaction and the bank write, about 5.3 ns. Popping the elimination queue one edge before the count rises lets S2 see a count one too low.
      - High
      - Registered inputs, a closed-form release decision and two stages. The first writes committed maps and counts and pops the queue on one edge, the second pushes.
-     - two stages covered by every random test, timing by the planned synthesis run
+     - ``mvelim.retire_mix``, ``dir_elim_retire_release``; timing by the planned ASAP7 synthesis run
    * - DR-13
      - In the FP domain S1 holds classification, an 18-operand prefix count, the 18-to-12 crossbar, the map read and a 192:1 ready read, about 3.2 ns.
      - Medium
      - Ready bits are read in S2 from the registered map tags, and the integer domain uses fixed ports.
-     - planned synthesis timing run
+     - planned ASAP7 synthesis timing run
 
 Second review
 -------------
@@ -100,12 +100,12 @@ Second review
      - x1, x4 and x7 map to one tag with a committed count of 2. One group holds mv x5, x1 and mv x6, x4. Roots identified by register see two roots with a count of 2 each, so both moves are eliminated and the 2-bit count wraps to 0.
      - High
      - Roots read from the map or from the last-departed group are the same root when their registered tags are equal, whatever their registers.
-     - planned ``dir_shared_root`` (elimination not built yet)
+     - ``dir_shared_root``, ``mvelim.shared_root``
    * - DR-15
      - The reorder buffer is full and its youngest entry is a branch without a checkpoint. It mispredicts, so nothing is squashed and no walk beat ever comes. A walk that ends on a marked beat hangs, and one that ends on the first empty cycle resumes on a half-restored map when the reorder buffer pauses.
      - High
      - A walk-done input independent of the entry valid bits, raised with the final beat or in the cycle after the redirect when nothing is squashed. A new redirect in the same cycle overrides it.
-     - port ``rob_rename_walk_done_wk``, planned ``dir_walk_empty`` (walk not built yet)
+     - port ``rob_rename_walk_done_wk``, ``dir_walk_empty``
    * - DR-16
      - A group of six FMAs is split. Slots 0 to 3 leave S2 before the decode transfer of slots 4 and 5 completes, so a dispatch stage that captures payload on the transfer pairs the early tags with the wrong payload.
      - High

@@ -1,7 +1,7 @@
 # Gorget-RAT
 
 Gorget-RAT is a register rename unit for a six-wide RV64GCV out-of-order core.
-It renames up to six micro-ops per cycle into separate integer and floating-point domains, keeps eight branch checkpoints shared by both domains, and reclaims up to eight retirements per cycle.
+It renames up to six micro-ops per cycle into separate integer and floating-point domains, eliminates register moves within a domain, keeps eight branch checkpoints shared by both domains, recovers branches without a checkpoint by walking the reorder buffer, and reclaims up to eight retirements per cycle.
 It is written in SystemVerilog for one core clock of 320 MHz on ASAP7.
 
 ```
@@ -17,11 +17,13 @@ It is written in SystemVerilog for one core clock of 320 MHz on ASAP7.
         +------+-------+               +------+-------+
    S2          |  grt_free (int)              |  grt_free (FP)     grt_recover
                |  grt_busy (int)              |  grt_busy (FP)     (checkpoints, redirect,
-               +---------------+--------------+                     flush)
+               |  grt_mvelim (int)            |  grt_mvelim (FP)    walk, flush)
+               +---------------+--------------+
                                |
    S3                 output register ---------> dispatch (one cycle per group)
 
-   retirement (8 per cycle) --> grt_retire: R1 committed maps, R2 free-list pushes
+   retirement (8 per cycle) --> grt_retire: R1 committed maps and sharer counts, R2 free-list pushes
+   walk (8 per cycle) --------> grt_recover: old tags into the maps, heads and queue tails back
 ```
 
 ## Features
@@ -37,8 +39,8 @@ It is written in SystemVerilog for one core clock of 320 MHz on ASAP7.
 | Eight checkpoints, up to three per group, restore of both domains in one cycle | built |
 | Exception flush from the committed maps | built |
 | Cross-domain moves and conversions flagged for the crossing path | built |
-| Move elimination with sharer counts | not built yet |
-| Walk recovery for branches renamed without a checkpoint | not built yet |
+| Move elimination of mv and fmv.d with 2-bit sharer counts and a 16-entry queue per domain | built |
+| Walk recovery for branches renamed without a checkpoint, eight entries per cycle | built |
 | Vector build (third domain, four sources) | not built yet; the vector file list elaborates and lints but is not tested |
 
 The ports, timing and recovery rules are in [doc/interface.rst](doc/interface.rst).
@@ -51,7 +53,7 @@ Software sees no register of this block, so there is no register header.
 |---|---|
 | `rtl/` | RTL, file lists `grt_scalar.f` and `grt_vector.f`, bound checkers in `rtl/checkers/` listed in `grt_checkers.f`, lint waivers in `grt_lint.vlt` |
 | `dv/tb/` | top-level testbench with behavioral decoder, dispatch and reorder buffer, execution units, branch unit and reference model |
-| `dv/unit/` | unit testbench of the free list |
+| `dv/unit/` | unit testbenches of the free list and of move elimination |
 | `dv/mutants/` | table of deliberate test bugs |
 | `doc/` | specification and design review |
 | `syn/` | Yosys scripts for elaboration checks and synthesis |
@@ -80,6 +82,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Micro-ops per cycle, search loop with three checkpointed branches per group | 6 | 6.00 | `make test` (`tb.dir_branch_dense`) |
 | Cycles from a redirect with a checkpoint to the first correct-path group taken | at most 2 | 1 | `make test` (`tb.perf_redirect`) |
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
+| Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
 | Flip-flop bits from the Yosys stat report (generic cells) | at most 14,000 | 10,652 | `make synth` |
 
 Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to generic Yosys cells and runs no timing analysis.
@@ -88,10 +91,8 @@ Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to gener
 
 | Issue | Reason |
 |---|---|
-| Move elimination is not built | Every move is renamed as an ordinary micro-op and `eliminated` is never set. |
-| Walk recovery is not built | A redirect must carry a checkpoint. The reorder buffer must recover a mispredicted branch that has none by a flush when the branch retires, and the testbench does so. |
 | Vector build not tested | `rtl/grt_vector.f` elaborates and lints (`make lint-vector`) but has no tests, four-source steering of vector memory ops is untested, and vector tags are stored with eight bits. |
-| No timing, layout, coverage or formal results | ASAP7 synthesis with static timing, `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. |
+| No timing, layout, coverage or formal results | ASAP7 synthesis with static timing, `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. The elimination decision and the retirement release are the paths expected to be longest. |
+| Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
 | Spike replay not built | No RISC-V program has been run through the block. |
-| Six of the block's 30 mutants are not drawn | They are kept for move elimination and the walk, which do not exist yet. |
 | Steering depth in the vector build | An estimate without placement puts the vector build's S1 steering at about 2.1 ns before the map read, which leaves little of the 3.125 ns cycle for the decoder's input delay. |
