@@ -83,7 +83,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cycles from a redirect with a checkpoint to the first correct-path group taken | at most 2 | 1 | `make test` (`tb.perf_redirect`) |
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
 | Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
-| Flip-flop bits from the Yosys stat report (generic cells) | at most 14,000 | 10,652 | `make synth` |
+| Flip-flop bits from the Yosys stat report (generic cells, no ABC mapping) | at most 14,000 | 11,874 | `make synth` |
 
 Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to generic Yosys cells and runs no timing analysis.
 
