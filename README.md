@@ -94,5 +94,6 @@ Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to gener
 | Vector build not tested | `rtl/grt_vector.f` elaborates and lints (`make lint-vector`) but has no tests, four-source steering of vector memory ops is untested, and vector tags are stored with eight bits. |
 | No timing, layout, coverage or formal results | ASAP7 synthesis with static timing, `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. The elimination decision and the retirement release are the paths expected to be longest. |
 | Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
-| Spike replay not built | No RISC-V program has been run through the block. |
+| Spike replay not built | No RISC-V program has been run through the block, so the 5.7 micro-ops per cycle target has been measured on random streams only. |
+| `make ci` takes about 38 minutes on 8 cores | Each of the 30 mutants rebuilds the top-level testbench (about two minutes under load), which puts the run above the half-hour aim. |
 | Steering depth in the vector build | An estimate without placement puts the vector build's S1 steering at about 2.1 ns before the map read, which leaves little of the 3.125 ns cycle for the decoder's input delay. |
