@@ -3,7 +3,7 @@
 module grt_mvelim
   import grt_pkg::*;
 #(
-    parameter grt_domain_e Domain  = GRT_DOMAIN_INT,
+    parameter grt_domain_e Domain = GRT_DOMAIN_INT,
     parameter int unsigned NumPhys = PhysRegs[Domain]
 ) (
     input  logic                                            clk_i,
@@ -94,7 +94,7 @@ module grt_mvelim
   // Decode a tag to one bit per tag, gated by enable
   // The two halves of the tag are decoded first and shared by every output.
   function automatic logic [NumPhys-1:0] decode_tag(logic enable, grt_tag_t tag);
-    logic [2**LowBits-1:0] low;
+    logic [ 2**LowBits-1:0] low;
     logic [2**HighBits-1:0] high;
     low  = decode_low(tag[LowBits-1:0]);
     high = decode_high(enable, tag[TagBits-1:LowBits]);
@@ -122,55 +122,55 @@ module grt_mvelim
   endfunction
 
   // State
-  sharer_t  [       NumPhys-1:0] count_q;
-  sharer_t  [       NumPhys-1:0] count_d;
-  grt_tag_t [ElimQueueDepth-1:0] queue_q;
-  pointer_t                      head_q;
-  pointer_t                      head_d;
-  pointer_t                      tail_q;
-  pointer_t                      tail_d;
-  pointer_t [NumCheckpoints-1:0] checkpoint_tail_q;
-  pointer_t [NumCheckpoints-1:0] checkpoint_tail_d;
-  logic     [NumCheckpoints-1:0] checkpoint_load;
+  sharer_t           [            NumPhys-1:0]              count_q;
+  sharer_t           [            NumPhys-1:0]              count_d;
+  grt_tag_t          [     ElimQueueDepth-1:0]              queue_q;
+  pointer_t                                                 head_q;
+  pointer_t                                                 head_d;
+  pointer_t                                                 tail_q;
+  pointer_t                                                 tail_d;
+  pointer_t          [     NumCheckpoints-1:0]              checkpoint_tail_q;
+  pointer_t          [     NumCheckpoints-1:0]              checkpoint_tail_d;
+  logic              [     NumCheckpoints-1:0]              checkpoint_load;
 
   // Counts widened to every tag value, reading zero past NumPhys
-  sharer_t     [ TagSpace-1:0] count_view;
+  sharer_t           [           TagSpace-1:0]              count_view;
 
   // Queue occupancy
-  pointer_t                      queue_length;
-  logic     [ElimQueueDepth-1:0] queue_live;
+  pointer_t                                                 queue_length;
+  logic              [     ElimQueueDepth-1:0]              queue_live;
 
   // S2 decision
-  logic             [        DecodeWidth-1:0]                     candidate;
-  logic             [        DecodeWidth-1:0]                     fresh;
-  grt_slot_t        [        DecodeWidth-1:0]                     fresh_slot;
-  grt_tag_t         [       MapReadPorts-1:0]                     port_held_tag;
-  grt_tag_t         [        DecodeWidth-1:0]                     held_tag;
-  sharer_t          [        DecodeWidth-1:0]                     held_count;
-  sharer_t          [        DecodeWidth-1:0]                     held_queued;
-  grt_tag_t         [        DecodeWidth-1:0]                     root_tag;
-  grt_group_count_t [        DecodeWidth-1:0]                     sharers_before;
-  grt_group_count_t [        DecodeWidth-1:0]                     candidates_before;
-  logic             [        DecodeWidth-1:0]                     eliminated;
+  logic              [        DecodeWidth-1:0]              candidate;
+  logic              [        DecodeWidth-1:0]              fresh;
+  grt_slot_t         [        DecodeWidth-1:0]              fresh_slot;
+  grt_tag_t          [       MapReadPorts-1:0]              port_held_tag;
+  grt_tag_t          [        DecodeWidth-1:0]              held_tag;
+  sharer_t           [        DecodeWidth-1:0]              held_count;
+  sharer_t           [        DecodeWidth-1:0]              held_queued;
+  grt_tag_t          [        DecodeWidth-1:0]              root_tag;
+  grt_group_count_t  [        DecodeWidth-1:0]              sharers_before;
+  grt_group_count_t  [        DecodeWidth-1:0]              candidates_before;
+  logic              [        DecodeWidth-1:0]              eliminated;
 
   // S2 queue and checkpoint writes
-  grt_group_count_t [        DecodeWidth-1:0]                     eliminated_before;
-  grt_group_count_t                                               eliminated_count;
-  grt_group_count_t [CheckpointsPerGroup-1:0]                     eliminated_through;
-  logic             [     ElimQueueDepth-1:0]                     queue_load;
-  grt_tag_t         [     ElimQueueDepth-1:0]                     queue_d;
+  grt_group_count_t  [        DecodeWidth-1:0]              eliminated_before;
+  grt_group_count_t                                         eliminated_count;
+  grt_group_count_t  [CheckpointsPerGroup-1:0]              eliminated_through;
+  logic              [     ElimQueueDepth-1:0]              queue_load;
+  grt_tag_t          [     ElimQueueDepth-1:0]              queue_d;
 
   // Retirement
-  logic             [        RetireWidth-1:0]                     retire_eliminated;
-  grt_retire_count_t                                              pop_count;
-  sharer_t          [        RetireWidth-1:0]                     release_count;
-  logic             [        RetireWidth-1:0]                     retire_freed;
-  logic             [        RetireWidth-1:0]                     retire_kept;
-  logic             [        RetireWidth-1:0][NumPhys-1:0]        increment_hot;
-  logic             [        RetireWidth-1:0][NumPhys-1:0]        decrement_hot;
+  logic              [        RetireWidth-1:0]              retire_eliminated;
+  grt_retire_count_t                                        pop_count;
+  sharer_t           [        RetireWidth-1:0]              release_count;
+  logic              [        RetireWidth-1:0]              retire_freed;
+  logic              [        RetireWidth-1:0]              retire_kept;
+  logic              [        RetireWidth-1:0][NumPhys-1:0] increment_hot;
+  logic              [        RetireWidth-1:0][NumPhys-1:0] decrement_hot;
 
   // Unused fields of the shared steering types
-  logic                                                           unused_fields;
+  logic                                                     unused_fields;
 
   always_comb begin
     unused_fields = 1'b0;
@@ -224,10 +224,10 @@ module grt_mvelim
 
   // Find the root of each slot and its count
   for (genvar i = 0; i < DecodeWidth; i++) begin : g_slot
-    grt_port_t                          root_port;
-    logic      [    MapReadPorts-1:0] root_hot;
-    logic      [  ElimQueueDepth-1:0] queue_match;
-    grt_tag_t                           fresh_tag;
+    grt_port_t                      root_port;
+    logic      [  MapReadPorts-1:0] root_hot;
+    logic      [ElimQueueDepth-1:0] queue_match;
+    grt_tag_t                       fresh_tag;
 
     assign candidate[i] = rename_mvelim_slot_s2[i].valid && rename_mvelim_slot_s2[i].move
                           && (rename_mvelim_slot_s2[i].dest_domain == Domain);
@@ -254,7 +254,7 @@ module grt_mvelim
       end
     end
 
-    assign held_count[i] = read_count(count_view, held_tag[i]);
+    assign held_count[i]  = read_count(count_view, held_tag[i]);
     assign held_queued[i] = count_saturate(queue_match);
 
     // Take the fresh tag for the output only
@@ -278,7 +278,7 @@ module grt_mvelim
         logic same_root;
         same_root = fresh[i] ? (fresh[j] && (fresh_slot[j] == fresh_slot[i]))
                              : (!fresh[j] && (held_tag[j] == held_tag[i]));
-        sharers_before[i]    += grt_group_count_t'(candidate[j] && same_root);
+        sharers_before[i] += grt_group_count_t'(candidate[j] && same_root);
         candidates_before[i] += grt_group_count_t'(candidate[j]);
       end
     end
@@ -292,10 +292,10 @@ module grt_mvelim
   // because it counts that candidate and sees no more room in the queue.
   always_comb begin
     for (int unsigned i = 0; i < DecodeWidth; i++) begin
-      level_sum_t pending;
-      logic [3:0] room_at;
-      logic       count_room;
-      logic       queue_room;
+      level_sum_t       pending;
+      logic       [3:0] room_at;
+      logic             count_room;
+      logic             queue_room;
       pending = (fresh[i] ? '0 : level_sum_t'(held_queued[i])) + level_sum_t'(sharers_before[i]);
       for (int unsigned n = 0; n < 4; n++) begin
         room_at[n] = (pending + level_sum_t'(n)) < level_sum_t'(SharerLimit);
@@ -333,7 +333,7 @@ module grt_mvelim
         hit = eliminated[i] && (tail_q[QueueBits-1:0] + index_t'(eliminated_before[i])
                                 == index_t'(e));
         queue_load[e] |= hit;
-        queue_d[e]    |= root_tag[i] & {TagBits{hit}};
+        queue_d[e] |= root_tag[i] & {TagBits{hit}};
       end
       queue_load[e] &= rename_mvelim_commit_s2;
     end
@@ -440,8 +440,9 @@ module grt_mvelim
     always_comb begin
       sharer_t [RetireWidth-1:0] step;
       for (int unsigned k = 0; k < RetireWidth; k++) begin
-        step[k] = {decrement_hot[k][t] && !increment_hot[k][t],
-                   increment_hot[k][t] ^ decrement_hot[k][t]};
+        step[k] = {
+          decrement_hot[k][t] && !increment_hot[k][t], increment_hot[k][t] ^ decrement_hot[k][t]
+        };
       end
       for (int unsigned span = 1; span < RetireWidth; span *= 2) begin
         for (int unsigned k = 0; k + span < RetireWidth; k += 2 * span) begin

@@ -8,23 +8,23 @@ module grt_mvelim_checker
     localparam int unsigned PointerBits = QueueBits + 1,
     localparam int          SharerLimit = 3
 ) (
-    input logic                                                 clk_i,
-    input logic                                                 rst_ni,
-    input logic                  [        DecodeWidth-1:0]      mvelim_rename_eliminated_s2,
-    input grt_tag_t              [        DecodeWidth-1:0]      mvelim_rename_tag_s2,
-    input logic                                                 rename_mvelim_commit_s2,
-    input grt_checkpoint_write_t [CheckpointsPerGroup-1:0]      recover_mvelim_checkpoint_s2,
-    input grt_checkpoint_ref_t                                  recover_mvelim_restore_ex,
-    input logic                                                 recover_mvelim_flush_r2,
-    input grt_retire_count_t                                    recover_mvelim_rewind_wk,
-    input grt_release_t          [        RetireWidth-1:0]      retire_mvelim_release_r1,
-    input logic                  [        RetireWidth-1:0]      mvelim_retire_free_r1,
-    input logic                  [        DecodeWidth-1:0]      candidate,
-    input logic                  [            NumPhys-1:0][1:0] count_q,
-    input grt_tag_t              [     ElimQueueDepth-1:0]      queue_q,
-    input logic                  [        PointerBits-1:0]      head_q,
-    input logic                  [        PointerBits-1:0]      tail_q,
-    input logic                  [     NumCheckpoints-1:0][PointerBits-1:0] checkpoint_tail_q
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [DecodeWidth-1:0] mvelim_rename_eliminated_s2,
+    input grt_tag_t [DecodeWidth-1:0] mvelim_rename_tag_s2,
+    input logic rename_mvelim_commit_s2,
+    input grt_checkpoint_write_t [CheckpointsPerGroup-1:0] recover_mvelim_checkpoint_s2,
+    input grt_checkpoint_ref_t recover_mvelim_restore_ex,
+    input logic recover_mvelim_flush_r2,
+    input grt_retire_count_t recover_mvelim_rewind_wk,
+    input grt_release_t [RetireWidth-1:0] retire_mvelim_release_r1,
+    input logic [RetireWidth-1:0] mvelim_retire_free_r1,
+    input logic [DecodeWidth-1:0] candidate,
+    input logic [NumPhys-1:0][1:0] count_q,
+    input grt_tag_t [ElimQueueDepth-1:0] queue_q,
+    input logic [PointerBits-1:0] head_q,
+    input logic [PointerBits-1:0] tail_q,
+    input logic [NumCheckpoints-1:0][PointerBits-1:0] checkpoint_tail_q
 );
 
   // Queue state
@@ -148,14 +148,16 @@ module grt_mvelim_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       recover_mvelim_rewind_wk != '0 && !recover_mvelim_flush_r2 &&
       !recover_mvelim_restore_ex.valid |-> int'(recover_mvelim_rewind_wk) <= queue_length)
-  else $error("rewind by %0d past the head, %0d entries", recover_mvelim_rewind_wk,
-              queue_length);
+  else $error("rewind by %0d past the head, %0d entries", recover_mvelim_rewind_wk, queue_length);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       recover_mvelim_restore_ex.valid && !recover_mvelim_flush_r2 |->
       restore_length <= ElimQueueDepth)
-  else $error("restore of checkpoint %0d puts the tail behind the head",
-              recover_mvelim_restore_ex.checkpoint);
+  else
+    $error(
+        "restore of checkpoint %0d puts the tail behind the head",
+        recover_mvelim_restore_ex.checkpoint
+    );
 
   // Sharer counts
   // Committed and queued references stay within the 2-bit count, so no retirement
@@ -199,39 +201,65 @@ module grt_mvelim_checker
         retire_mvelim_release_r1[k].valid && retire_mvelim_release_r1[k].eliminated |->
         queue_q[(int'(head_q[QueueBits-1:0]) + pop_offset[k]) % ElimQueueDepth] ==
         retire_mvelim_release_r1[k].tag)
-    else $error("retire slot %0d: eliminated tag %0d is not at the queue head, which holds %0d",
-                k, retire_mvelim_release_r1[k].tag,
-                queue_q[(int'(head_q[QueueBits-1:0]) + pop_offset[k]) % ElimQueueDepth]);
+    else
+      $error(
+          "retire slot %0d: eliminated tag %0d is not at the queue head, which holds %0d",
+          k,
+          retire_mvelim_release_r1[k].tag,
+          queue_q[(int'(head_q[QueueBits-1:0])+pop_offset[k])%ElimQueueDepth]
+      );
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retire_mvelim_release_r1[k].valid |-> int'(retire_mvelim_release_r1[k].old_tag) < NumPhys)
-    else $error("retire slot %0d: old tag %0d out of range", k, retire_mvelim_release_r1[k].old_tag);
+    else
+      $error("retire slot %0d: old tag %0d out of range", k, retire_mvelim_release_r1[k].old_tag);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retire_mvelim_release_r1[k].valid |-> references_before[k] >= 0)
-    else $error("retire slot %0d: tag %0d released with %0d references left", k,
-                retire_mvelim_release_r1[k].old_tag, references_before[k]);
+    else
+      $error(
+          "retire slot %0d: tag %0d released with %0d references left",
+          k,
+          retire_mvelim_release_r1[k].old_tag,
+          references_before[k]
+      );
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         mvelim_retire_free_r1[k] == expect_freed[k])
-    else $error("retire slot %0d: freed %0b, expected %0b", k, mvelim_retire_free_r1[k],
-                expect_freed[k]);
+    else
+      $error(
+          "retire slot %0d: freed %0b, expected %0b", k, mvelim_retire_free_r1[k], expect_freed[k]
+      );
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retire_mvelim_release_r1[k].valid |->
         old_tag_after[k] >= 0 && old_tag_after[k] <= SharerLimit)
-    else $error("retire slot %0d: count of old tag %0d becomes %0d", k,
-                retire_mvelim_release_r1[k].old_tag, old_tag_after[k]);
+    else
+      $error(
+          "retire slot %0d: count of old tag %0d becomes %0d",
+          k,
+          retire_mvelim_release_r1[k].old_tag,
+          old_tag_after[k]
+      );
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retire_mvelim_release_r1[k].valid && retire_mvelim_release_r1[k].eliminated |->
         new_tag_after[k] >= 0 && new_tag_after[k] <= SharerLimit)
-    else $error("retire slot %0d: count of tag %0d becomes %0d", k,
-                retire_mvelim_release_r1[k].tag, new_tag_after[k]);
+    else
+      $error(
+          "retire slot %0d: count of tag %0d becomes %0d",
+          k,
+          retire_mvelim_release_r1[k].tag,
+          new_tag_after[k]
+      );
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) !freed_then_shared[k])
-    else $error("retire slot %0d: freed tag %0d is shared by a later eliminated move", k,
-                retire_mvelim_release_r1[k].old_tag);
+    else
+      $error(
+          "retire slot %0d: freed tag %0d is shared by a later eliminated move",
+          k,
+          retire_mvelim_release_r1[k].old_tag
+      );
   end
 
   /* verilator lint_on SYNCASYNCNET */
