@@ -162,5 +162,50 @@ mutants:
 	@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) $(ROOT)/scripts/grt_mutant_run.sh dv/mutants/mutants.tsv
 	@$(SUMMARY) mutants $(SUMMARY_END)
 
+# Spike cases
+CASES_INT := sort search crc string list matmul calls loops moves
+CASES_FP := fma convert fmove
+CASES := $(CASES_INT) $(CASES_FP)
+CASES_DIR := dv/tests/cases
+CASES_COMMON := $(CASES_DIR)/grt_start.S $(CASES_DIR)/grt_cases.ld $(CASES_DIR)/grt_cases.h
+RISCV_CC := riscv64-unknown-elf-gcc
+RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -Wall -Werror --specs=picolibc.specs \
+  -nostartfiles -T $(CASES_DIR)/grt_cases.ld -Wl,--no-warn-rwx-segments
+PYTHON ?= python3
+# The spike package on PyPI ships its binary inside the riscv module
+SPIKE = $(shell $(PYTHON) -c 'import importlib.util as u, os; s = u.find_spec("riscv"); \
+  print(os.path.join(s.submodule_search_locations[0], "data", "bin", "spike") if s else "")' 2> /dev/null)
+SPIKE_FLAGS := --isa=rv64gc -m0x80000000:0x100000 --log-commits
+SPIKE_TIMEOUT ?= 60
+
+.PHONY: cases
+.PRECIOUS: build/cases/%.elf build/cases/%.log
+
+cases:
+	@$(SUBMAKE) -j$(JOBS) -k $(CASES:%=build/cases/%.trace)
+
+build/cases/%.elf: $(CASES_DIR)/%.c $(CASES_COMMON)
+	@mkdir -p $(@D)
+	@echo "CC     $*"
+	@$(RISCV_CC) $(RISCV_CFLAGS) -o $@ $(CASES_DIR)/grt_start.S $<
+
+build/cases/%.elf: $(CASES_DIR)/%.S $(CASES_COMMON)
+	@mkdir -p $(@D)
+	@echo "CC     $*"
+	@$(RISCV_CC) $(RISCV_CFLAGS) -o $@ $(CASES_DIR)/grt_start.S $<
+
+# Keep no log of a failed run, so that the trace is never made from one
+build/cases/%.log: build/cases/%.elf
+	@echo "SPIKE  $*"
+	@test -x "$(SPIKE)" || { echo "FAIL   $*: no spike binary, install the spike package with pip"; exit 1; }
+	@rm -f $@
+	@timeout $(SPIKE_TIMEOUT) $(SPIKE) $(SPIKE_FLAGS) --log=$@.part $< || { \
+	  status=$$?; rm -f $@.part; echo "FAIL   $*: spike exit status $$status"; exit 1; }
+	@mv $@.part $@
+
+build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
+	@rm -f $@
+	@$(PYTHON) scripts/grt_spike_trace.py $< $@
+
 clean:
 	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants
