@@ -8,6 +8,7 @@ SEED ?= 1
 TEST_TIMEOUT ?= 600
 MUTANT_TIMEOUT ?= 300
 FF_LIMIT := 14000
+REPLAY_MIN := 5.7
 
 CHECK := $(ROOT)/scripts/grt_check.sh
 SUMMARY := $(ROOT)/scripts/grt_summary.sh
@@ -48,6 +49,9 @@ SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 LINT_BUILDS := scalar small checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
   $(MVELIM_TESTS:%=mvelim.%)
+
+# Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
+REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
 
 .PHONY: all ci lint lint-vector test elab synth mutants clean
 .PHONY: build-tb build-free build-free_small build-mvelim synth-run
@@ -106,7 +110,7 @@ run_test = $(CHECK) test $(1) --expect '^PASS $(3) seed $(SEED)( |$$)' --timeout
 
 test:
 	@rm -rf build/results/test
-	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%)
+	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
 test-tb.%: build-tb
@@ -120,6 +124,38 @@ test-free_small.%: build-free_small
 
 test-mvelim.%: build-mvelim
 	@$(call run_test,mvelim.$*,build/mvelim_tb/grt_mvelim_tb,$*)
+
+# Spike replay
+# A failed or missing trace rule removes the trace, so both replays of that program fail on the missing file.
+case-trace.%:
+	@mkdir -p build/logs
+	@$(SUBMAKE) build/cases/$*.trace > build/logs/trace.$*.log 2>&1 \
+	  || { rm -f build/cases/$*.trace; echo "FAIL   trace of $*, see build/logs/trace.$*.log"; }
+
+test-replay.%: build-tb case-trace.%
+	@$(call run_test,replay.$*,build/tb/grt_tb,replay) +trace_file=build/cases/$*.trace
+
+test-replay_perf.%: build-tb case-trace.%
+	@$(call run_test,replay_perf.$*,build/tb/grt_tb,replay_perf) +trace_file=build/cases/$*.trace
+
+# Sum the integer programs' replay_perf runs, each of which must have passed with one throughput line
+REPLAY_SUM := BEGIN { if (ARGC < 2) { print "no integer program in CASES_INT"; failed = 1; exit 1 } } \
+  /^PASS replay_perf / { passed[FILENAME] = 1 } \
+  /^throughput [0-9.]+ uops\/cycle [0-9]+ uops [0-9]+ cycles$$/ { uops += $$4; cycles += $$6; lines[FILENAME]++ } \
+  END { if (failed) exit 1; \
+    for (i = 1; i < ARGC; i++) if (!passed[ARGV[i]] || lines[ARGV[i]] != 1) { \
+      print ARGV[i] ": no passing run with one throughput line"; failed = 1 } \
+    if (failed || cycles == 0) exit 1; \
+    printf "throughput %.2f uops/cycle %d uops %d cycles over %d programs (minimum %s)\n", \
+      uops / cycles, uops, cycles, ARGC - 1, min; \
+    exit (uops / cycles < min) }
+
+REPLAY_INT_RUNS = $(CASES_INT:%=test-replay_perf.%)
+
+.SECONDEXPANSION:
+test-replay_perf.int: $$(REPLAY_INT_RUNS)
+	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log)
+	@sed 's/^/       /' build/logs/replay_perf.int.log
 
 # Elaboration
 elab:

@@ -46,6 +46,7 @@ class grt_tb_decoder;
     int size;
     size = group_sizes.size() != 0 ? group_sizes.pop_front() : rng.pick(knobs.group_size_weight) + 1;
     for (int i = 0; i < size; i++) begin
+      if (!wrong_path && env.stream.ended(next_pos)) break;
       uop = new();
       uop.uid = next_uid++;
       uop.slot = i;

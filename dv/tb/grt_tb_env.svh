@@ -50,6 +50,9 @@ class grt_tb_env;
   int last_retired;
   int last_retire_cycle;
   int throughput_renamed;
+  int first_take_cycle = -1;
+  int last_take_cycle;
+  int taken;
 
   // Recovery to first correct-path take, 0 for a redirect, 1 for a flush and 2 for the done of a walk
   int recovery_cycle;
@@ -159,6 +162,11 @@ class grt_tb_env;
       reset_takes++;
     end
     measure_resume();
+    if (!recovery && ports.take != '0) begin
+      if (first_take_cycle < 0) first_take_cycle = cycle;
+      last_take_cycle = cycle;
+      taken += $countones(ports.take);
+    end
 
     // Apply this cycle's events
     exec.apply(cycle);
@@ -177,7 +185,7 @@ class grt_tb_env;
       grt_tb_log::info($sformatf("renamed %0d retired %0d redirects %0d flushes %0d resets %0d",
                                  renamed, retired, redirects, flushes, resets));
     cycle++;
-    if (cycle >= knobs.cycles) done = 1'b1;
+    if (cycle >= knobs.cycles || stream.trace_retired()) done = 1'b1;
   endfunction
 
   function void recover_flush();
@@ -237,12 +245,14 @@ class grt_tb_env;
   endfunction
 
   function void watchdog();
-    if (retired != last_retired || !(dispatch.busy() || decoder.group.size() != 0)) begin
+    if (retired != last_retired ||
+        !(dispatch.busy() || decoder.group.size() != 0 || (stream.trace != null && !stream.trace_retired()))) begin
       last_retired = retired;
       last_retire_cycle = cycle;
     end else if (cycle - last_retire_cycle >= knobs.watchdog_cycles) begin
-      grt_tb_log::error($sformatf("watchdog: nothing retired for %0d cycles (reorder buffer %0d, S2 %0d)",
-                                  knobs.watchdog_cycles, dispatch.rob.size(), dispatch.stage2.size()));
+      grt_tb_log::error($sformatf("watchdog: nothing retired for %0d cycles (reorder buffer %0d, S2 %0d%s)",
+                                  knobs.watchdog_cycles, dispatch.rob.size(), dispatch.stage2.size(),
+                                  stream.trace_progress()));
     end
   endfunction
 

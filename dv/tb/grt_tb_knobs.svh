@@ -7,6 +7,9 @@ class grt_tb_knobs;
   int progress_interval = 2000;
   int watchdog_cycles = 5000;
 
+  // Correct path from a commit-log trace, random when empty
+  string trace_file = "";
+
   // Decoder
   int group_size_weight[$] = '{1, 1, 1, 2, 3, 12};
   int bubble_rate = 40;

@@ -8,6 +8,7 @@ package grt_tb_pkg;
   `include "grt_tb_util.svh"
   `include "grt_tb_knobs.svh"
   `include "grt_tb_uop.svh"
+  `include "grt_tb_trace.svh"
   `include "grt_tb_program.svh"
   `include "grt_tb_decoder.svh"
   `include "grt_tb_model.svh"

@@ -12,21 +12,29 @@ class grt_tb_program;
   int last_move_dest[2];
   grt_tb_inst script[$];
   grt_tb_inst wrong_script[$];
+  grt_tb_trace trace;
+  int retired_end;
 
   function new(grt_tb_knobs knobs);
     this.knobs = knobs;
     rng = new(64'(knobs.seed) * 64'd1000003 + 64'd11);
   endfunction
 
-  // Restart the architectural state from fresh register values
+  // Restart the architectural state from fresh register values, or from the trace's
   function void restart();
     epoch++;
+    if (knobs.trace_file != "" && trace == null) begin
+      trace = new();
+      trace.load(knobs.trace_file);
+    end
     for (int d = 0; d < 2; d++)
       for (int r = 0; r < 32; r++) begin
         initial_value[d][r] = (d == 0 && r == 0) ? 64'd0 : grt_tb_mix({32'(epoch), 16'(d), 16'(r)});
+        if (trace != null) initial_value[d][r] = trace.initial_value[d][r];
         arch[d][r] = initial_value[d][r];
       end
     entries.delete();
+    retired_end = 0;
     base = 0;
     burst = 0;
     last_move_dest = '{-1, -1};
@@ -35,6 +43,7 @@ class grt_tb_program;
   // Return the correct-path micro-op at a position, generating it in order
   function grt_tb_inst at(int pos);
     grt_tb_inst inst;
+    if (trace != null) return trace.entries[pos];
     while (base + entries.size() <= pos) begin
       inst = script.size() != 0 ? script.pop_front() : make_random();
       inst.pos = base + entries.size();
@@ -46,10 +55,25 @@ class grt_tb_program;
   endfunction
 
   function void release_before(int pos);
+    if (pos > retired_end) retired_end = pos;
     while (entries.size() != 0 && base < pos) begin
       void'(entries.pop_front());
       base++;
     end
+  endfunction
+
+  // Trace end and progress
+  function bit ended(int pos);
+    return trace != null && pos >= trace.entries.size();
+  endfunction
+
+  function bit trace_retired();
+    return trace != null && retired_end >= trace.entries.size();
+  endfunction
+
+  function string trace_progress();
+    if (trace == null) return "";
+    return $sformatf(", %0d of %0d trace entries retired", retired_end, trace.entries.size());
   endfunction
 
   function grt_tb_inst make_wrong_path(int uid);

@@ -194,6 +194,55 @@ class grt_tb_perf_redirect extends grt_tb_test;
   endfunction
 endclass
 
+// Correct path from the trace in +trace_file
+class grt_tb_replay extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 9;
+    void'($value$plusargs("trace_file=%s", knobs.trace_file));
+  endfunction
+
+  // Allow far more cycles than the trace needs, so that the watchdog finds a hang first
+  virtual function void setup(grt_tb_env env);
+    if (env.stream.trace == null) grt_tb_log::error("no trace given, run with +trace_file=PATH");
+    env.knobs.cycles = 20000 + 50 * env.stream.trace.entries.size();
+  endfunction
+
+  virtual function void finish(grt_tb_env env);
+    $display("retired %0d of %0d trace entries", env.stream.retired_end, env.stream.trace.entries.size());
+    if (!env.stream.trace_retired())
+      grt_tb_log::error($sformatf("cycle limit reached%s", env.stream.trace_progress()));
+  endfunction
+endclass
+
+class grt_tb_replay_perf extends grt_tb_replay;
+  virtual function void configure(grt_tb_knobs knobs);
+    super.configure(knobs);
+    knobs.seed = 10;
+    knobs.group_size_weight = '{0, 0, 0, 0, 0, 1};
+    knobs.bubble_rate = 0;
+    knobs.mispredict_rate = 0;
+    knobs.exception_rate = 0;
+    knobs.dispatch_ready_rate = 1000;
+    knobs.retire_idle_rate = 0;
+    knobs.retire_min = RetireWidth;
+    knobs.latency_min = 1;
+    knobs.latency_max = 4;
+    knobs.wakeup_stall_rate = 0;
+    knobs.resolve_stall_rate = 0;
+  endfunction
+
+  // Count from the first take to the last
+  virtual function void finish(grt_tb_env env);
+    int cycles;
+    super.finish(env);
+    cycles = env.last_take_cycle - env.first_take_cycle + 1;
+    if (env.taken != env.stream.trace.entries.size())
+      grt_tb_log::error($sformatf("%0d micro-ops taken for %0d trace entries", env.taken,
+                                  env.stream.trace.entries.size()));
+    $display("throughput %.2f uops/cycle %0d uops %0d cycles", real'(env.taken) / real'(cycles), env.taken, cycles);
+  endfunction
+endclass
+
 // Build a test by name, with its default seed unless one is given
 function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit seed_given);
   grt_tb_random_int random_int;
@@ -204,6 +253,8 @@ function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit 
   grt_tb_random_walk random_walk;
   grt_tb_perf_int perf_int;
   grt_tb_perf_redirect perf_redirect;
+  grt_tb_replay replay;
+  grt_tb_replay_perf replay_perf;
   grt_tb_test test;
   grt_tb_knobs knobs;
   grt_tb_env env;
@@ -239,6 +290,14 @@ function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit 
     "perf_redirect": begin
       perf_redirect = new();
       test = perf_redirect;
+    end
+    "replay": begin
+      replay = new();
+      test = replay;
+    end
+    "replay_perf": begin
+      replay_perf = new();
+      test = replay_perf;
     end
     default: begin
       test = grt_tb_directed_test(name);

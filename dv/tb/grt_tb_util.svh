@@ -45,9 +45,11 @@ class grt_tb_log;
     $display("[%0d] %s", cycle, message);
   endfunction
 
-  // Print a trace line when the run has +trace
+  // Print a trace line when the run has +trace. Match the plusarg whole, because +trace_file starts with the same
+  // name, and note that only the first plusarg that starts with trace is seen.
   static function void trace(string message);
-    if ($test$plusargs("trace")) $display("[%0d] %s", cycle, message);
+    string rest;
+    if ($value$plusargs("trace%s", rest) && rest == "") $display("[%0d] %s", cycle, message);
   endfunction
 endclass
 

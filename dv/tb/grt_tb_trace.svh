@@ -1,0 +1,212 @@
+// Commit-log trace reader
+
+class grt_tb_trace;
+  string path;
+  int line_number;
+  bit [63:0] initial_value[2][32];
+  bit initialized[2][32];
+  bit [63:0] arch[2][32];
+  grt_tb_inst entries[$];
+
+  function void fail(string message);
+    grt_tb_log::error($sformatf("%s line %0d: %s", path, line_number, message));
+  endfunction
+
+  // Read the whole file and execute it in program order
+  function void load(string file_path);
+    int fd;
+    string line;
+    string fields[$];
+    path = file_path;
+    line_number = 0;
+    entries.delete();
+    initial_value = '{default: '0};
+    initialized = '{default: '0};
+    fd = $fopen(path, "r");
+    if (fd == 0) grt_tb_log::error($sformatf("cannot open trace file %s", path));
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      if (line.len() != 0 && line[line.len() - 1] == "\n") line = line.substr(0, line.len() - 2);
+      if (line.len() != 0 && line[0] == "#") continue;
+      split(line, fields);
+      if (fields.size() == 3 && fields[0] == "init") read_init(fields);
+      else if (fields.size() == 9) read_entry(fields);
+      else fail($sformatf("cannot parse \"%s\"", line));
+    end
+    $fclose(fd);
+    if (entries.size() == 0) grt_tb_log::error($sformatf("%s holds no micro-op", path));
+    grt_tb_log::info($sformatf("loaded %0d micro-ops from %s", entries.size(), path));
+  endfunction
+
+  // Split on single spaces, keeping empty fields so that a double space fails
+  function void split(string line, ref string fields[$]);
+    int start;
+    fields.delete();
+    start = 0;
+    for (int i = 0; i <= line.len(); i++)
+      if (i == line.len() || line[i] == " ") begin
+        fields.push_back(line.substr(start, i - 1));
+        start = i + 1;
+      end
+  endfunction
+
+  // Return a digit's value, or -1 when it is none
+  function int digit(byte c, bit hex);
+    if (c >= "0" && c <= "9") return int'(c) - int'("0");
+    if (hex && c >= "a" && c <= "f") return int'(c) - int'("a") + 10;
+    if (hex && c >= "A" && c <= "F") return int'(c) - int'("A") + 10;
+    return -1;
+  endfunction
+
+  function bit [63:0] parse_hex(string text, string what);
+    bit [63:0] value;
+    int nibble;
+    if (text.len() != 16) fail($sformatf("%s \"%s\" is not 16 hex digits", what, text));
+    value = '0;
+    for (int i = 0; i < 16; i++) begin
+      nibble = digit(text[i], 1'b1);
+      if (nibble < 0) fail($sformatf("%s \"%s\" is not 16 hex digits", what, text));
+      value = {value[59:0], 4'(nibble)};
+    end
+    return value;
+  endfunction
+
+  // Parse x<n> or f<n>, n in decimal without leading zeros
+  function grt_operand_t parse_register(string text);
+    grt_operand_t operand;
+    int index;
+    int value;
+    operand = '0;
+    if (text == "-") return operand;
+    if (text.len() < 2 || text.len() > 3 || (text[0] != "x" && text[0] != "f") || (text.len() == 3 && text[1] == "0"))
+      fail($sformatf("bad register \"%s\"", text));
+    index = 0;
+    for (int i = 1; i < text.len(); i++) begin
+      value = digit(text[i], 1'b0);
+      if (value < 0) fail($sformatf("bad register \"%s\"", text));
+      index = index * 10 + value;
+    end
+    if (index > 31) fail($sformatf("bad register \"%s\"", text));
+    operand.valid = 1'b1;
+    operand.domain = text[0] == "f" ? GRT_DOMAIN_FP : GRT_DOMAIN_INT;
+    operand.index = grt_reg_t'(index);
+    return operand;
+  endfunction
+
+  function void read_init(string fields[$]);
+    grt_operand_t operand;
+    bit [63:0] value;
+    int d;
+    if (entries.size() != 0) fail("init line after the first micro-op");
+    operand = parse_register(fields[1]);
+    value = parse_hex(fields[2], "value");
+    if (!operand.valid) fail("init without a register");
+    d = int'(operand.domain);
+    if (initialized[d][operand.index]) fail($sformatf("second init of %s", fields[1]));
+    if (!grt_tb_renamed(operand) && value != 0) fail("x0 initialized to a nonzero value");
+    initialized[d][operand.index] = 1'b1;
+    initial_value[d][operand.index] = value;
+  endfunction
+
+  function void read_entry(string fields[$]);
+    grt_tb_inst inst;
+    grt_operand_t operand;
+    int int_sources;
+    inst = new();
+    if (entries.size() == 0) arch = initial_value;
+    void'(parse_hex(fields[0], "pc"));
+    inst.name = $sformatf("%s pc %s line %0d", fields[1], fields[0], line_number);
+    inst.pos = entries.size();
+    inst.decode = '0;
+    inst.decode.valid = 1'b1;
+
+    // Decode fields
+    case (fields[2])
+      "-": inst.decode.branch = GRT_BRANCH_NONE;
+      "cond": inst.decode.branch = GRT_BRANCH_COND;
+      "jal": inst.decode.branch = GRT_BRANCH_JAL;
+      "jalr": inst.decode.branch = GRT_BRANCH_JALR;
+      default: fail($sformatf("bad branch kind \"%s\"", fields[2]));
+    endcase
+    if (fields[3] != "-")
+      for (int i = 0; i < fields[3].len(); i++)
+        case (fields[3][i])
+          "m": inst.decode.move = 1'b1;
+          "l": inst.decode.memory = 1'b1;
+          default: fail($sformatf("bad flags \"%s\"", fields[3]));
+        endcase
+    inst.decode.dest = parse_register(fields[4]);
+    int_sources = 0;
+    for (int k = 0; k < NumSources; k++) begin
+      inst.decode.src[k] = parse_register(fields[5 + k]);
+      if (inst.decode.src[k].valid && inst.decode.src[k].domain == GRT_DOMAIN_INT) int_sources++;
+    end
+    if (int_sources > 2) fail("more than two integer sources");
+
+    // Logged result
+    if (fields[8] == "-") begin
+      if (inst.decode.dest.valid) fail("destination without a result");
+      inst.result = '0;
+    end else begin
+      if (!inst.decode.dest.valid) fail("result without a destination");
+      inst.result = parse_hex(fields[8], "result");
+      if (!grt_tb_renamed(inst.decode.dest) && inst.result != 0) fail("x0 written with a nonzero result");
+    end
+
+    // Read the sources as program order leaves them
+    for (int k = 0; k < NumSources; k++) begin
+      operand = inst.decode.src[k];
+      inst.source_value[k] = grt_tb_renamed(operand) ? arch[int'(operand.domain)][operand.index] : 64'd0;
+    end
+
+    // Moves within a domain copy their source, which an eliminated move relies on
+    if (inst.decode.move) begin
+      if (!inst.decode.dest.valid || !inst.decode.src[0].valid) fail("move without a destination and a source");
+      if (grt_tb_renamed(inst.decode.dest) && inst.decode.dest.domain == inst.decode.src[0].domain) begin
+        if (inst.result != inst.source_value[0])
+          fail($sformatf("move result %h differs from its source %s, which holds %h", inst.result, fields[5],
+                         inst.source_value[0]));
+        inst.copy = 1'b1;
+      end
+    end
+
+    // Pick the hash seed so that the execution model computes exactly the logged result
+    inst.hash_id = seed_for(inst);
+    if (inst.compute(inst.source_value) != inst.result) fail("testbench: no hash seed gives the logged result");
+
+    operand = inst.decode.dest;
+    if (grt_tb_renamed(operand)) arch[int'(operand.domain)][operand.index] = inst.result;
+    entries.push_back(inst);
+  endfunction
+
+  // Undo the source steps of grt_tb_inst::compute from the result back to the seed
+  function bit [63:0] seed_for(grt_tb_inst inst);
+    bit [63:0] hash;
+    hash = inst.result;
+    for (int k = NumSources - 1; k >= 0; k--)
+      if (inst.decode.src[k].valid) hash = grt_tb_unmix(hash) ^ (inst.source_value[k] + 64'(k + 1));
+    return grt_tb_unmix(hash);
+  endfunction
+endclass
+
+// Inverse of grt_tb_mix
+function automatic bit [63:0] grt_tb_unshift(bit [63:0] value, int shift);
+  bit [63:0] x;
+  x = value;
+  for (int i = 0; i < 64 / shift + 1; i++) x = value ^ (x >> shift);
+  return x;
+endfunction
+
+function automatic bit [63:0] grt_tb_odd_inverse(bit [63:0] value);
+  bit [63:0] x;
+  x = value;
+  for (int i = 0; i < 5; i++) x = x * (64'd2 - value * x);
+  return x;
+endfunction
+
+function automatic bit [63:0] grt_tb_unmix(bit [63:0] value);
+  bit [63:0] x;
+  x = grt_tb_unshift(value, 31);
+  x = grt_tb_unshift(x * grt_tb_odd_inverse(64'h94d049bb133111eb), 27);
+  return grt_tb_unshift(x * grt_tb_odd_inverse(64'hbf58476d1ce4e5b9), 30);
+endfunction

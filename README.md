@@ -79,6 +79,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Measure | Target | Result | Target measured by |
 |---|---|---|---|
 | Micro-ops renamed per cycle, integer-like random stream, free tags available, dispatch always ready | at least 5.7 | 5.98 | `make test` (`tb.perf_int`) |
+| Micro-ops renamed per cycle, Spike traces of the integer programs, full decode groups, dispatch always ready, latencies of 1 to 4 cycles | at least 5.7 | 2.12 | `make test` (`replay_perf.int`) |
 | Micro-ops per cycle, search loop with three checkpointed branches per group | 6 | 6.00 | `make test` (`tb.dir_branch_dense`) |
 | Cycles from a redirect with a checkpoint to the first correct-path group taken | at most 2 | 1 | `make test` (`tb.perf_redirect`) |
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
