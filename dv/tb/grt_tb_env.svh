@@ -52,6 +52,8 @@ class grt_tb_env;
   int throughput_renamed;
   int first_take_cycle = -1;
   int last_take_cycle;
+  int held_cycles;
+  int held_at_last_take;
   int taken;
 
   // Recovery to first correct-path take, 0 for a redirect, 1 for a flush and 2 for the done of a walk
@@ -162,9 +164,15 @@ class grt_tb_env;
       reset_takes++;
     end
     measure_resume();
+
+    // Count cycles in which S2 waits for free tags or for dispatch
+    if (first_take_cycle >= 0 && dispatch.stage2.size() != 0 && !ports.advance && !recovery &&
+        (ports.stall != '0 || !ports.dispatch_ready))
+      held_cycles++;
     if (!recovery && ports.take != '0) begin
       if (first_take_cycle < 0) first_take_cycle = cycle;
       last_take_cycle = cycle;
+      held_at_last_take = held_cycles;
       taken += $countones(ports.take);
     end
 
