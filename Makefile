@@ -244,4 +244,4 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants
+	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants build/cases
