@@ -24,6 +24,8 @@ TB_TESTS := random_int random_mix random_fp random_reset perf_int perf_redirect 
   random_moves random_walk perf_walk dir_elim_saturate dir_elim_queue_full dir_move_forms \
   dir_elim_consumer dir_shared_root dir_elim_retire_release dir_walk_full dir_walk_nested \
   dir_walk_checkpoint dir_walk_flush dir_walk_empty
+# Tests of the vector build, every scalar test and the vector-heavy stream
+TBV_TESTS := $(TB_TESTS) random_vector
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 
@@ -46,15 +48,18 @@ YOSYS := env TMPDIR=/tmp yosys
 SLANG_WAIVERS := -Wno-useless-cast
 SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 
-LINT_BUILDS := scalar small checkers
-TEST_CHECKS := $(TB_TESTS:%=tb.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
+LINT_BUILDS := scalar small checkers vector
+TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
   $(MVELIM_TESTS:%=mvelim.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
 
+# Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
+REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
+
 .PHONY: all ci lint lint-vector test elab synth mutants clean
-.PHONY: build-tb build-free build-free_small build-mvelim synth-run
+.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim synth-run
 
 all: ci
 
@@ -70,6 +75,8 @@ ci:
 	@$(SUMMARY)
 
 # Lint
+LINT_GROUP ?= lint
+
 lint:
 	@rm -rf build/results/lint
 	@$(SUBMAKE) -j$(JOBS) -Otarget $(LINT_BUILDS:%=lint-verilator.%) $(LINT_BUILDS:%=lint-slang.%)
@@ -77,14 +84,14 @@ lint:
 
 lint-vector:
 	@rm -rf build/results/lint-vector
-	@$(SUBMAKE) -j2 -Otarget lint-verilator.vector lint-slang.vector
+	@$(SUBMAKE) -j2 -Otarget LINT_GROUP=lint-vector lint-verilator.vector lint-slang.vector
 	@$(SUMMARY) lint-vector $(SUMMARY_END)
 
 lint-verilator.%:
-	@$(CHECK) $(if $(filter vector,$*),lint-vector,lint) verilator.$* -- $(VERILATOR_LINT) $($*_FILES)
+	@$(CHECK) $(LINT_GROUP) verilator.$* -- $(VERILATOR_LINT) $($*_FILES)
 
 lint-slang.%:
-	@$(CHECK) $(if $(filter vector,$*),lint-vector,lint) slang.$* -- $(SLANG) $($*_FILES)
+	@$(CHECK) $(LINT_GROUP) slang.$* -- $(SLANG) $($*_FILES)
 
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
@@ -94,6 +101,9 @@ build = mkdir -p build/$(1) build/logs; echo "BUILD  $(1)"; \
 
 build-tb:
 	@$(call build,tb,grt_tb,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/tb/tb.f)
+
+build-tb_vector:
+	@$(call build,tb_vector,grt_tb,-f rtl/grt_vector.f -f rtl/grt_checkers.f -f dv/tb/tb.f)
 
 build-free:
 	@$(call build,free_tb,grt_free_tb,-f dv/unit/free.f)
@@ -110,11 +120,14 @@ run_test = $(CHECK) test $(1) --expect '^PASS $(3) seed $(SEED)( |$$)' --timeout
 
 test:
 	@rm -rf build/results/test
-	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%)
+	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
 test-tb.%: build-tb
 	@$(call run_test,tb.$*,build/tb/grt_tb,$*)
+
+test-tbv.%: build-tb_vector
+	@$(call run_test,tbv.$*,build/tb_vector/grt_tb,$*)
 
 test-free.%: build-free
 	@$(call run_test,free.$*,build/free_tb/grt_free_tb,$*)
@@ -138,6 +151,12 @@ test-replay.%: build-tb case-trace.%
 test-replay_perf.%: build-tb case-trace.%
 	@$(call run_test,replay_perf.$*,build/tb/grt_tb,replay_perf) +trace_file=build/cases/$*.trace
 
+test-replayv.none:
+	@$(CHECK) test replayv.none -- sh -c 'echo "CASES_VEC lists no vector program to replay"; exit 1'
+
+test-replayv.%: build-tb_vector case-trace.%
+	@$(call run_test,replayv.$*,build/tb_vector/grt_tb,replay) +trace_file=build/cases/$*.trace
+
 # Sum the integer programs' replay_perf runs, each of which must have passed with one throughput line
 REPLAY_SUM := BEGIN { if (ARGC < 2) { print "no integer program in CASES_INT"; failed = 1; exit 1 } } \
   /^PASS replay_perf / { passed[FILENAME] = 1 } \
@@ -160,7 +179,7 @@ test-replay_perf.int: $$(REPLAY_INT_RUNS)
 # Elaboration
 elab:
 	@rm -rf build/results/elab
-	@$(SUBMAKE) -j2 -Otarget elab-scalar elab-small
+	@$(SUBMAKE) -j2 -Otarget elab-scalar elab-small elab-vector
 	@$(SUMMARY) elab $(SUMMARY_END)
 
 elab-%:
@@ -244,4 +263,4 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants build/cases
+	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants build/cases

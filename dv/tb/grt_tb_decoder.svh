@@ -15,6 +15,7 @@ class grt_tb_decoder;
   int next_uid;
   bit offered;
   int group_sizes[$];
+  bit vector_split;
 
   function new(grt_tb_env env, grt_tb_knobs knobs);
     this.env = env;
@@ -86,26 +87,33 @@ class grt_tb_decoder;
       ports.decode_uop[i] = i < group.size() ? group[i].inst.decode : junk[i];
   endfunction
 
-  // Slots of the next part, from the lookup and checkpoint split rules
+  // Slots of the next part, from the lookup and checkpoint split rules. Integer sources have fixed ports, so only
+  // the compacted domains count.
   function bit [DecodeWidth-1:0] expected_part(int free_checkpoints);
     bit [DecodeWidth-1:0] part;
-    int lookups;
+    int lookups[NumDomains];
+    int sources[NumDomains];
     int branches;
-    int fp_sources;
     bit needs;
+    bit over;
     part = '0;
-    lookups = 0;
+    lookups = '{default: 0};
     branches = 0;
+    vector_split = 1'b0;
     foreach (group[i]) begin
       if (taken[i]) continue;
-      fp_sources = 0;
-      for (int k = 0; k < NumSources; k++)
-        if (group[i].inst.decode.src[k].valid && group[i].inst.decode.src[k].domain == GRT_DOMAIN_FP)
-          fp_sources++;
+      over = 1'b0;
+      for (int d = 1; d < NumDomains; d++) begin
+        sources[d] = grt_tb_lookups(group[i].inst.decode, grt_domain_e'(d));
+        if (lookups[d] + sources[d] > MapReadPorts) begin
+          over = 1'b1;
+          if (d == int'(GRT_DOMAIN_VEC)) vector_split = 1'b1;
+        end
+      end
       needs = grt_tb_needs_checkpoint(group[i].inst.decode);
-      if (lookups + fp_sources > MapReadPorts) break;
+      if (over) break;
       if (needs && free_checkpoints > CheckpointsPerGroup && branches == CheckpointsPerGroup) break;
-      lookups += fp_sources;
+      for (int d = 1; d < NumDomains; d++) lookups[d] += sources[d];
       branches += int'(needs);
       part[i] = 1'b1;
     end
@@ -135,6 +143,7 @@ class grt_tb_decoder;
         grt_tb_log::error($sformatf("decode ready %b with take %b, taken before %b, valid %b",
                                     ports.decode_ready, ports.take, taken, valid_mask()));
       if (taken != '0 || ports.take != valid_mask()) env.splits++;
+      if (vector_split && (taken | ports.take) != valid_mask()) env.vector_splits++;
     end else begin
       if (ports.decode_ready) grt_tb_log::error("decode ready high with nothing taken");
       if (knobs.check_take_stall && stage2_free)

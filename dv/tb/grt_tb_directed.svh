@@ -35,10 +35,10 @@ class grt_tb_directed extends grt_tb_test;
   bit flushed;
   bit ready_seen;
   int retired_seen;
-  int due_now[2];
+  int due_now[NumDomains];
 
   // Free tags as the stall check of the previous cycle saw them, without the pushes at its end.
-  int available_seen[2];
+  int available_seen[NumDomains];
 
   grt_tb_uop stage2_now[$];
   grt_tb_uop stage3_now[$];
@@ -146,7 +146,7 @@ class grt_tb_directed extends grt_tb_test;
     stage2_seen = stage2_now;
     stage3_seen = stage3_now;
     rob_seen = rob_now;
-    for (int d = 0; d < 2; d++) available_seen[d] = env.model.available(d) - due_now[d];
+    for (int d = 0; d < NumDomains; d++) available_seen[d] = env.model.available(d) - due_now[d];
     if (fresh) begin
       stage2_seen.delete();
       stage3_seen.delete();
@@ -162,7 +162,7 @@ class grt_tb_directed extends grt_tb_test;
     stage2_now = env.dispatch.stage2;
     stage3_now = env.dispatch.stage3;
     rob_now = env.dispatch.rob;
-    due_now = '{0, 0};
+    due_now = '{default: 0};
     foreach (env.model.pushes[i])
       if (env.model.pushes[i].cycle <= env.cycle) due_now[env.model.pushes[i].domain]++;
     last_cycle = env.cycle;

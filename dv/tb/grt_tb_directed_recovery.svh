@@ -76,13 +76,15 @@ class grt_tb_dir_reset extends grt_tb_directed;
   endfunction
 
   function bit s2_free_to_advance();
-    int need[2];
-    need = '{0, 0};
+    int need[NumDomains];
+    bit tags;
+    need = '{default: 0};
     foreach (env.dispatch.stage2[i])
       if (grt_tb_renamed(env.dispatch.stage2[i].inst.decode.dest))
         need[int'(env.dispatch.stage2[i].inst.decode.dest.domain)]++;
-    return env.model.available(0) >= need[0] && env.model.available(1) >= need[1] &&
-           env.knobs.rob_entries - env.dispatch.rob.size() - env.dispatch.stage3.size() >= DecodeWidth;
+    tags = 1'b1;
+    for (int d = 0; d < NumDomains; d++) tags &= env.model.available(d) >= need[d];
+    return tags && env.knobs.rob_entries - env.dispatch.rob.size() - env.dispatch.stage3.size() >= DecodeWidth;
   endfunction
 
   function bit head_retires(int count);
@@ -257,7 +259,7 @@ class grt_tb_resume extends grt_tb_directed;
   int resume_pos;
   int expect_take;
   bit resume_checked;
-  bit written[2][32];
+  bit written[NumDomains][32];
   grt_tb_part resume_part;
   int resumed;
   int restored_sources;
@@ -265,7 +267,7 @@ class grt_tb_resume extends grt_tb_directed;
 
   // Note squashed writes
   function void note_squashed();
-    for (int d = 0; d < 2; d++) for (int r = 0; r < 32; r++) written[d][r] = 1'b0;
+    for (int d = 0; d < NumDomains; d++) for (int r = 0; r < 32; r++) written[d][r] = 1'b0;
     foreach (rob_seen[i]) note_write(rob_seen[i]);
     foreach (stage3_seen[i]) note_write(stage3_seen[i]);
     if (stage2_seen.size() != 0) killed_groups++;

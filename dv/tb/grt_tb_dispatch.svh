@@ -166,6 +166,7 @@ class grt_tb_dispatch;
       stage3[i].renamed = ports.dispatch_uop[stage3[i].slot];
       stage3[i].present_cycle = cycle;
       env.model.present(stage3[i]);
+      env.count_presented(stage3[i]);
       env.exec.dispatch(stage3[i], cycle);
       rob.push_back(stage3[i]);
       env.renamed++;
@@ -174,34 +175,47 @@ class grt_tb_dispatch;
 
   // Check advance, kill and the stall status of S2
   function void check_stage(grt_tb_ports ports, bit recovery);
-    int need[2];
-    bit stall[2];
+    int need[NumDomains];
+    bit [NumDomains-1:0] stall;
     bit advance;
-    need = '{0, 0};
+    need = '{default: 0};
     foreach (stage2[i])
       if (grt_tb_renamed(stage2[i].inst.decode.dest)) need[int'(stage2[i].inst.decode.dest.domain)]++;
-    for (int d = 0; d < 2; d++) stall[d] = stage2.size() != 0 && env.model.available(d) < need[d];
+    for (int d = 0; d < NumDomains; d++) stall[d] = stage2.size() != 0 && env.model.available(d) < need[d];
 
     if (recovery) begin
       if (ports.advance) grt_tb_log::error("S2 advanced in a redirect or flush cycle");
       if (stage2.size() != 0 && !ports.kill) grt_tb_log::error("S2 group not killed by a redirect or flush");
     end else begin
       if (ports.kill) grt_tb_log::error("kill without a redirect or flush");
-      for (int d = 0; d < 2; d++) begin
+      for (int d = 0; d < NumDomains; d++) begin
         if (ports.stall[d] != stall[d])
           grt_tb_log::error($sformatf("stall status of domain %0d is %b, expected %b (need %0d, free %0d)",
                                       d, ports.stall[d], stall[d], need[d], env.model.available(d)));
         if (stall[d]) env.stall_cycles[d]++;
+        if (stall == NumDomains'(1) << d) env.only_stalls[d]++;
       end
-      if (stall[1] && !stall[0]) env.fp_only_stalls++;
-      advance = stage2.size() != 0 && dispatch_ready && !stall[0] && !stall[1];
+      advance = stage2.size() != 0 && dispatch_ready && stall == '0;
       if (ports.advance != advance)
-        grt_tb_log::error($sformatf("advance %b, expected %b (S2 holds %0d, dispatch ready %b, need %0d/%0d, free %0d/%0d)",
-                                    ports.advance, advance, stage2.size(), dispatch_ready, need[0], need[1],
-                                    env.model.available(0), env.model.available(1)));
+        grt_tb_log::error($sformatf("advance %b, expected %b (S2 holds %0d, dispatch ready %b, need %s, free %s)",
+                                    ports.advance, advance, stage2.size(), dispatch_ready, per_domain(need), free_text()));
     end
     if (ports.take != '0 && stage2.size() != 0 && !ports.advance)
       grt_tb_log::error("group taken from decode while S2 is held");
+  endfunction
+
+  // Join per-domain counts with slashes
+  function string per_domain(int values[NumDomains]);
+    string text;
+    text = $sformatf("%0d", values[0]);
+    for (int d = 1; d < NumDomains; d++) text = $sformatf("%s/%0d", text, values[d]);
+    return text;
+  endfunction
+
+  function string free_text();
+    int free[NumDomains];
+    for (int d = 0; d < NumDomains; d++) free[d] = env.model.available(d);
+    return per_domain(free);
   endfunction
 
   // Apply this cycle's retirements

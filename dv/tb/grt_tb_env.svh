@@ -28,8 +28,13 @@ class grt_tb_env;
   int flushes;
   int resets;
   int splits;
-  int stall_cycles[2];
-  int fp_only_stalls;
+  int stall_cycles[NumDomains];
+  int only_stalls[NumDomains];
+  int vector_splits;
+  int four_sources;
+  int masked_memory;
+  int indexed_memory;
+  int vector_scalar;
   int checkpointless;
   int walks;
   int nested_walks;
@@ -40,10 +45,10 @@ class grt_tb_env;
   int walked;
   int walked_eliminated;
   int walked_checkpoints;
-  int eliminated[2];
-  int count_fallbacks[2];
-  int queue_fallbacks[2];
-  int shared_releases[2];
+  int eliminated[NumDomains];
+  int count_fallbacks[NumDomains];
+  int queue_fallbacks[NumDomains];
+  int shared_releases[NumDomains];
   int flush_with_redirect;
   int wide_retire_redirects;
   int reset_takes;
@@ -252,6 +257,41 @@ class grt_tb_env;
     recovery_cycle = -1;
   endfunction
 
+  // Count the vector forms that a vector test must reach
+  function void count_presented(grt_tb_uop uop);
+    grt_decode_uop_t decode;
+    bit vector;
+    int sources;
+    decode = uop.inst.decode;
+    if (!VectorBuild) return;
+    vector = decode.dest.valid && decode.dest.domain == GRT_DOMAIN_VEC;
+    for (int k = 0; k < NumSources; k++) vector |= decode.src[k].valid && decode.src[k].domain == GRT_DOMAIN_VEC;
+    if (!vector) return;
+    sources = 0;
+    for (int k = 0; k < NumSources; k++) sources += int'(uop.renamed.src[k].valid);
+    if (sources == 4) four_sources++;
+    if (decode.memory && decode.src[NumSources - 1].valid) masked_memory++;
+    if (decode.memory && decode.src[1].valid && decode.src[1].domain == GRT_DOMAIN_VEC &&
+        (decode.dest.valid || decode.src[2].valid))
+      indexed_memory++;
+    if (uop.renamed.crossing) vector_scalar++;
+  endfunction
+
+  function void check_vector_counts();
+    if (only_stalls[NumDomains - 1] < knobs.min_vector_stalls)
+      grt_tb_log::error($sformatf("vector free list ran dry alone in only %0d cycles", only_stalls[NumDomains - 1]));
+    if (vector_splits < knobs.min_vector_splits)
+      grt_tb_log::error($sformatf("only %0d groups split on vector lookups", vector_splits));
+    if (four_sources < knobs.min_four_sources)
+      grt_tb_log::error($sformatf("only %0d four-source micro-ops", four_sources));
+    if (masked_memory < knobs.min_masked_memory)
+      grt_tb_log::error($sformatf("only %0d masked vector memory micro-ops", masked_memory));
+    if (indexed_memory < knobs.min_indexed_memory)
+      grt_tb_log::error($sformatf("only %0d indexed vector memory micro-ops", indexed_memory));
+    if (vector_scalar < knobs.min_vector_scalar)
+      grt_tb_log::error($sformatf("only %0d crossing vector micro-ops", vector_scalar));
+  endfunction
+
   function void watchdog();
     if (retired != last_retired ||
         !(dispatch.busy() || decoder.group.size() != 0 || (stream.trace != null && !stream.trace_retired()))) begin
@@ -273,7 +313,13 @@ class grt_tb_env;
     grt_tb_log::info($sformatf("renamed %0d retired %0d redirects %0d flushes %0d resets %0d splits %0d",
                                renamed, retired, redirects, flushes, resets, splits));
     grt_tb_log::info($sformatf("stall cycles integer %0d floating point %0d (floating point only %0d)",
-                               stall_cycles[0], stall_cycles[1], fp_only_stalls));
+                               stall_cycles[0], stall_cycles[1], only_stalls[1]));
+    if (VectorBuild) begin
+      grt_tb_log::info($sformatf("stall cycles vector %0d (vector only %0d), splits on vector lookups %0d",
+                                 stall_cycles[NumDomains - 1], only_stalls[NumDomains - 1], vector_splits));
+      grt_tb_log::info($sformatf("four-source %0d, masked memory %0d, indexed memory %0d, vector-scalar %0d",
+                                 four_sources, masked_memory, indexed_memory, vector_scalar));
+    end
     grt_tb_log::info($sformatf("branches without checkpoint %0d, walks %0d (nested %0d, empty %0d, ended by a restore %0d, by a flush %0d)",
                                checkpointless, walks, nested_walks, empty_walks, walk_restores, walk_flushes));
     grt_tb_log::info($sformatf("walked %0d entries in %0d beats, %0d eliminated moves and %0d checkpoints among them",
@@ -288,8 +334,9 @@ class grt_tb_env;
     if (redirects < knobs.min_redirects) grt_tb_log::error($sformatf("only %0d redirects", redirects));
     if (flushes < knobs.min_flushes) grt_tb_log::error($sformatf("only %0d flushes", flushes));
     if (splits < knobs.min_splits) grt_tb_log::error($sformatf("only %0d split groups", splits));
-    if (fp_only_stalls < knobs.min_fp_stalls)
-      grt_tb_log::error($sformatf("floating-point free list ran dry in only %0d cycles", fp_only_stalls));
+    if (only_stalls[1] < knobs.min_fp_stalls)
+      grt_tb_log::error($sformatf("floating-point free list ran dry in only %0d cycles", only_stalls[1]));
+    if (VectorBuild) check_vector_counts();
     if (resets < knobs.min_resets) grt_tb_log::error($sformatf("only %0d resets", resets));
     if (walks < knobs.min_walks) grt_tb_log::error($sformatf("only %0d walks", walks));
     if (walk_flushes < knobs.min_walk_flushes) grt_tb_log::error($sformatf("only %0d walks ended by a flush", walk_flushes));

@@ -6,9 +6,9 @@ class grt_tb_exec;
   grt_tb_random rng;
 
   // Physical value files
-  bit [63:0] value[2][256];
-  bit written[2][256];
-  int wake_cycle[2][256];
+  bit [63:0] value[NumDomains][256];
+  bit written[NumDomains][256];
+  int wake_cycle[NumDomains][256];
 
   grt_tb_uop waiting[$];
   grt_tb_uop running[$];
@@ -26,14 +26,15 @@ class grt_tb_exec;
 
   // Load the reset values, every tag ready
   function void restart();
-    for (int d = 0; d < 2; d++)
+    for (int d = 0; d < NumDomains; d++)
       for (int t = 0; t < 256; t++) begin
         value[d][t] = 64'd0;
         written[d][t] = 1'b1;
         wake_cycle[d][t] = -1;
       end
     for (int r = 1; r < 32; r++) value[0][r - 1] = env.stream.initial_value[0][r];
-    for (int r = 0; r < 32; r++) value[1][r] = env.stream.initial_value[1][r];
+    for (int d = 1; d < NumDomains; d++)
+      for (int r = 0; r < 32; r++) value[d][r] = env.stream.initial_value[d][r];
     waiting.delete();
     running.delete();
     wakeups.delete();
@@ -60,15 +61,15 @@ class grt_tb_exec;
   // Pick wakeups, resolutions and the redirect
   function void drive(grt_tb_ports ports, int cycle);
     grt_tb_uop uop;
-    int limit[2];
-    int count[2];
-    int start[2];
+    int limit[NumDomains];
+    int count[NumDomains];
+    int start[NumDomains];
     int resolve_limit;
     int d;
     wakeups.delete();
     resolutions.delete();
     redirect_branch = null;
-    for (d = 0; d < 2; d++) begin
+    for (d = 0; d < NumDomains; d++) begin
       limit[d] = rng.chance(knobs.wakeup_stall_rate) ? rng.range(0, WakeupWidth - 1) : WakeupWidth;
       count[d] = 0;
       start[d] = rng.range(0, WakeupWidth - 1);

@@ -24,6 +24,14 @@ class grt_tb_knobs;
   int hot_register_rate = 500;
   int fma_burst_rate = 0;
 
+  // Vector mix, in the vector build only: share of the stream and weights indexed by grt_tb_vector_e
+  int vector_rate = VectorBuild ? 120 : 0;
+  int vector_mix_weight[$] = '{10, 3, 4, 3, 4, 2, 2, 1};
+  int vector_source_weight[$] = '{1, 4, 2};
+  int vector_addressing_weight[$] = '{3, 2, 2};
+  int vector_mask_rate = 250;
+  int vector_burst_rate = 0;
+
   // Move forms, indexed by grt_tb_move_e
   int move_form_weight[$] = '{2, 1, 1, 1, 1, 0};
   int move_chain_rate = 0;
@@ -74,6 +82,12 @@ class grt_tb_knobs;
   int min_count_fallbacks = 0;
   int min_queue_fallbacks = 0;
   int min_shared_releases = 0;
+  int min_vector_stalls = 0;
+  int min_vector_splits = 0;
+  int min_four_sources = 0;
+  int min_masked_memory = 0;
+  int min_indexed_memory = 0;
+  int min_vector_scalar = 0;
 
   // Measurements
   int throughput_start = -1;
@@ -87,7 +101,9 @@ class grt_tb_knobs;
     mix_weight[kind] = value;
   endfunction
 
+  // Clear the vector share too, so that a directed mix stays exactly as given
   function void clear_mix();
     foreach (mix_weight[i]) mix_weight[i] = 0;
+    vector_rate = 0;
   endfunction
 endclass

@@ -20,31 +20,31 @@ class grt_tb_model;
   grt_tb_knobs knobs;
 
   // Maps
-  grt_tag_t speculative_map[2][32];
-  grt_tag_t committed_map[2][32];
+  grt_tag_t speculative_map[NumDomains][32];
+  grt_tag_t committed_map[NumDomains][32];
 
   // Free lists in allocation order, with absolute head and tail counts
-  grt_tag_t free_tag[2][256];
-  int head[2];
-  int tail[2];
-  int committed_head[2];
+  grt_tag_t free_tag[NumDomains][256];
+  int head[NumDomains];
+  int tail[NumDomains];
+  int committed_head[NumDomains];
   push_t pushes[$];
   int flush_copy_cycle;
 
   // Registers and in-flight micro-ops that name each tag, and tags freed but not yet pushed
-  int refs[2][256];
-  bit unpushed[2][256];
+  int refs[NumDomains][256];
+  bit unpushed[NumDomains][256];
 
   // Committed sharer counts in retirement order, for the release rule
-  int sharers[2][256];
+  int sharers[NumDomains][256];
 
   // Sharer counts and queue of eliminated moves as S2 sees them
-  int elim_count[2][256];
-  grt_tb_uop elim_queue[2][$];
+  int elim_count[NumDomains][256];
+  grt_tb_uop elim_queue[NumDomains][$];
   effect_t effects[$];
 
   // Part being presented
-  grt_tb_uop part_writer[2][32];
+  grt_tb_uop part_writer[NumDomains][32];
   grt_tb_uop part_candidates[$];
   int part_checkpoints;
   bit part_checkpoint_gap;
@@ -67,7 +67,7 @@ class grt_tb_model;
   // Apply the reset mapping
   function void restart();
     int count;
-    for (int d = 0; d < 2; d++) begin
+    for (int d = 0; d < NumDomains; d++) begin
       for (int t = 0; t < 256; t++) begin
         refs[d][t] = 0;
         unpushed[d][t] = 1'b0;
@@ -119,7 +119,7 @@ class grt_tb_model;
 
   // Start a presented group part
   function void begin_part();
-    for (int d = 0; d < 2; d++) for (int r = 0; r < 32; r++) part_writer[d][r] = null;
+    for (int d = 0; d < NumDomains; d++) for (int r = 0; r < 32; r++) part_writer[d][r] = null;
     part_candidates.delete();
     part_checkpoints = 0;
     part_checkpoint_gap = 1'b0;
@@ -198,11 +198,13 @@ class grt_tb_model;
 
     // Check flags
     eliminate = expect_eliminated(uop);
-    grt_tb_log::trace($sformatf("present %s: elim %b ckpt %b/%0d dest %b %0d old %0d src %0d/%b %0d/%b %0d/%b%s",
+    grt_tb_log::trace($sformatf("present %s: elim %b ckpt %b/%0d dest %b %0d old %0d src %0d/%b %0d/%b %0d/%b%s%s",
                                 uop.describe(), renamed.eliminated, renamed.checkpoint_valid, renamed.checkpoint,
                                 renamed.dest.valid, renamed.dest.tag, renamed.dest.old_tag,
                                 renamed.src[0].tag, renamed.src[0].ready, renamed.src[1].tag, renamed.src[1].ready,
                                 renamed.src[2].tag, renamed.src[2].ready,
+                                NumSources > 3 ? $sformatf(" %0d/%b", renamed.src[NumSources - 1].tag,
+                                                           renamed.src[NumSources - 1].ready) : "",
                                 uop.candidate ? {", ", elimination_state(uop)} : ""));
     if (renamed.eliminated != eliminate)
       grt_tb_log::error($sformatf("%s: eliminated %b, expected %b (%s)", uop.describe(), renamed.eliminated,

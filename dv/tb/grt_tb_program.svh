@@ -4,12 +4,13 @@ class grt_tb_program;
   grt_tb_knobs knobs;
   grt_tb_random rng;
   int epoch;
-  bit [63:0] initial_value[2][32];
-  bit [63:0] arch[2][32];
+  bit [63:0] initial_value[NumDomains][32];
+  bit [63:0] arch[NumDomains][32];
   grt_tb_inst entries[$];
   int base;
   int burst;
-  int last_move_dest[2];
+  int vector_burst;
+  int last_move_dest[NumDomains];
   grt_tb_inst script[$];
   grt_tb_inst wrong_script[$];
   grt_tb_trace trace;
@@ -27,7 +28,7 @@ class grt_tb_program;
       trace = new();
       trace.load(knobs.trace_file);
     end
-    for (int d = 0; d < 2; d++)
+    for (int d = 0; d < NumDomains; d++)
       for (int r = 0; r < 32; r++) begin
         initial_value[d][r] = (d == 0 && r == 0) ? 64'd0 : grt_tb_mix({32'(epoch), 16'(d), 16'(r)});
         if (trace != null) initial_value[d][r] = trace.initial_value[d][r];
@@ -37,7 +38,8 @@ class grt_tb_program;
     retired_end = 0;
     base = 0;
     burst = 0;
-    last_move_dest = '{-1, -1};
+    vector_burst = 0;
+    foreach (last_move_dest[d]) last_move_dest[d] = -1;
   endfunction
 
   // Return the correct-path micro-op at a position, generating it in order
@@ -122,6 +124,110 @@ class grt_tb_program;
     return pick_register(domain);
   endfunction
 
+  // Vector registers other than v0, which a masked micro-op must not write
+  function int vector_register();
+    if (rng.chance(knobs.hot_register_rate)) return rng.range(1, 6);
+    return rng.range(1, 31);
+  endfunction
+
+  // Fill a vector micro-op, with v0 in the last source when masked
+  function void make_vector(grt_tb_inst inst, grt_tb_vector_e kind, bit masked);
+    int count;
+    int dest;
+    grt_tb_addressing_e addressing;
+    case (kind)
+      GRT_TB_V_ARITH: begin
+        count = rng.pick(knobs.vector_source_weight) + 1;
+        dest = vector_register();
+        inst.name = count == 1 ? "vfsqrt.v" : count == 2 ? "vadd.vv" : "vadd.vv tu";
+        inst.set_dest(GRT_DOMAIN_VEC, dest);
+        for (int k = 0; k < count && k < 2; k++) inst.set_source(k, GRT_DOMAIN_VEC, vector_register());
+        if (count == 3) inst.set_source(2, GRT_DOMAIN_VEC, dest);
+      end
+      GRT_TB_V_MACC: begin
+        dest = vector_register();
+        inst.name = "vmacc.vv";
+        inst.set_dest(GRT_DOMAIN_VEC, dest);
+        inst.set_source(0, GRT_DOMAIN_VEC, vector_register());
+        inst.set_source(1, GRT_DOMAIN_VEC, vector_register());
+        inst.set_source(2, GRT_DOMAIN_VEC, dest);
+      end
+      GRT_TB_V_LOAD: begin
+        addressing = grt_tb_addressing_e'(rng.pick(knobs.vector_addressing_weight));
+        inst.name = addressing == GRT_TB_UNIT_STRIDE ? "vle64.v" : addressing == GRT_TB_STRIDED ? "vlse64.v" : "vluxei64.v";
+        inst.decode.memory = 1'b1;
+        inst.set_dest(GRT_DOMAIN_VEC, vector_register());
+        inst.set_source(0, GRT_DOMAIN_INT, int_source());
+        if (addressing == GRT_TB_STRIDED) inst.set_source(1, GRT_DOMAIN_INT, int_source());
+        if (addressing == GRT_TB_INDEXED) inst.set_source(1, GRT_DOMAIN_VEC, vector_register());
+      end
+      GRT_TB_V_STORE: begin
+        addressing = grt_tb_addressing_e'(rng.pick(knobs.vector_addressing_weight));
+        inst.name = addressing == GRT_TB_UNIT_STRIDE ? "vse64.v" : addressing == GRT_TB_STRIDED ? "vsse64.v" : "vsuxei64.v";
+        inst.decode.memory = 1'b1;
+        inst.set_source(0, GRT_DOMAIN_INT, int_source());
+        if (addressing == GRT_TB_STRIDED) inst.set_source(1, GRT_DOMAIN_INT, int_source());
+        if (addressing == GRT_TB_INDEXED) inst.set_source(1, GRT_DOMAIN_VEC, vector_register());
+        inst.set_source(2, GRT_DOMAIN_VEC, vector_register());
+      end
+      GRT_TB_V_SCALAR: begin
+        count = rng.range(0, 2);
+        dest = vector_register();
+        inst.name = count == 0 ? "vadd.vx" : count == 1 ? "vfadd.vf" : "vmacc.vx";
+        inst.set_dest(GRT_DOMAIN_VEC, dest);
+        if (count == 1) inst.set_source(0, GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+        else inst.set_source(0, GRT_DOMAIN_INT, int_source());
+        inst.set_source(1, GRT_DOMAIN_VEC, vector_register());
+        if (count == 2) inst.set_source(2, GRT_DOMAIN_VEC, dest);
+      end
+      GRT_TB_V_MOVE: begin
+        masked = 1'b0;
+        count = rng.range(0, 3);
+        dest = vector_register();
+        case (count)
+          0: begin
+            inst.name = "vmv.x.s";
+            inst.set_dest(GRT_DOMAIN_INT, int_dest());
+            inst.set_source(0, GRT_DOMAIN_VEC, dest);
+          end
+          1: begin
+            inst.name = "vmv.s.x";
+            inst.set_dest(GRT_DOMAIN_VEC, dest);
+            inst.set_source(0, GRT_DOMAIN_INT, int_source());
+            inst.set_source(1, GRT_DOMAIN_VEC, dest);
+          end
+          2: begin
+            inst.name = "vfmv.f.s";
+            inst.set_dest(GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+            inst.set_source(0, GRT_DOMAIN_VEC, dest);
+          end
+          default: begin
+            inst.name = "vfmv.s.f";
+            inst.set_dest(GRT_DOMAIN_VEC, dest);
+            inst.set_source(0, GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
+            inst.set_source(1, GRT_DOMAIN_VEC, dest);
+          end
+        endcase
+      end
+      GRT_TB_V_COMPARE: begin
+        inst.name = "vmslt.vv";
+        inst.set_dest(GRT_DOMAIN_VEC, masked ? vector_register() : 0);
+        inst.set_source(0, GRT_DOMAIN_VEC, vector_register());
+        inst.set_source(1, GRT_DOMAIN_VEC, vector_register());
+      end
+      default: begin
+        masked = 1'b0;
+        inst.name = "vsetvli";
+        inst.set_dest(GRT_DOMAIN_INT, int_dest());
+        inst.set_source(0, GRT_DOMAIN_INT, int_source());
+      end
+    endcase
+    if (masked) begin
+      inst.name = {inst.name, " v0.t"};
+      inst.set_source(NumSources - 1, GRT_DOMAIN_VEC, 0);
+    end
+  endfunction
+
   function grt_tb_inst make_random();
     grt_tb_inst inst;
     grt_tb_kind_e kind;
@@ -132,7 +238,18 @@ class grt_tb_program;
     inst.decode = '0;
     inst.decode.valid = 1'b1;
 
-    // Choose the kind
+    // Choose the kind, drawing nothing for the vector mix in the scalar build
+    if (VectorBuild && vector_burst == 0 && knobs.vector_burst_rate != 0 && rng.chance(knobs.vector_burst_rate))
+      vector_burst = rng.range(4, 9);
+    if (vector_burst != 0) begin
+      vector_burst--;
+      make_vector(inst, GRT_TB_V_MACC, 1'b1);
+      return inst;
+    end
+    if (VectorBuild && knobs.vector_rate != 0 && rng.chance(knobs.vector_rate)) begin
+      make_vector(inst, grt_tb_vector_e'(rng.pick(knobs.vector_mix_weight)), rng.chance(knobs.vector_mask_rate));
+      return inst;
+    end
     if (burst == 0 && knobs.fma_burst_rate != 0 && rng.chance(knobs.fma_burst_rate)) burst = rng.range(4, 9);
     if (burst != 0) begin
       burst--;

@@ -127,6 +127,33 @@ class grt_tb_random_walk extends grt_tb_test;
   endfunction
 endclass
 
+// Vector-heavy mix that runs the vector free list dry and splits groups on vector lookups
+class grt_tb_random_vector extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    if (!VectorBuild) grt_tb_log::error("random_vector runs only in the vector build");
+    knobs.seed = 11;
+    knobs.cycles = 30000;
+    knobs.mix_weight = '{20, 6, 4, 3, 2, 5, 3, 4, 6, 10, 2, 2};
+    knobs.vector_rate = 550;
+    knobs.vector_mix_weight = '{10, 4, 5, 4, 5, 3, 2, 2};
+    knobs.vector_mask_rate = 350;
+    knobs.vector_burst_rate = 20;
+    knobs.latency_min = 2;
+    knobs.latency_max = 24;
+    knobs.retire_max = 5;
+    knobs.retire_idle_rate = 200;
+    knobs.min_redirects = 20;
+    knobs.min_flushes = 20;
+    knobs.min_walks = 5;
+    knobs.min_vector_stalls = 200;
+    knobs.min_vector_splits = 100;
+    knobs.min_four_sources = 1000;
+    knobs.min_masked_memory = 300;
+    knobs.min_indexed_memory = 300;
+    knobs.min_vector_scalar = 1000;
+  endfunction
+endclass
+
 class grt_tb_perf_int extends grt_tb_test;
   virtual function void configure(grt_tb_knobs knobs);
     knobs.seed = 5;
@@ -134,6 +161,7 @@ class grt_tb_perf_int extends grt_tb_test;
     knobs.group_size_weight = '{0, 0, 0, 0, 0, 1};
     knobs.bubble_rate = 0;
     knobs.mix_weight = '{48, 22, 10, 0, 0, 0, 0, 0, 3, 15, 1, 1};
+    knobs.vector_rate = 0;
     knobs.int_source_weight = '{1, 6, 4};
     knobs.x0_source_rate = 20;
     knobs.x0_dest_rate = 5;
@@ -255,6 +283,7 @@ function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit 
   grt_tb_random_reset random_reset;
   grt_tb_random_moves random_moves;
   grt_tb_random_walk random_walk;
+  grt_tb_random_vector random_vector;
   grt_tb_perf_int perf_int;
   grt_tb_perf_redirect perf_redirect;
   grt_tb_replay replay;
@@ -286,6 +315,10 @@ function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit 
     "random_walk": begin
       random_walk = new();
       test = random_walk;
+    end
+    "random_vector": begin
+      random_vector = new();
+      test = random_vector;
     end
     "perf_int": begin
       perf_int = new();

@@ -3,9 +3,9 @@
 class grt_tb_trace;
   string path;
   int line_number;
-  bit [63:0] initial_value[2][32];
-  bit initialized[2][32];
-  bit [63:0] arch[2][32];
+  bit [63:0] initial_value[NumDomains][32];
+  bit initialized[NumDomains][32];
+  bit [63:0] arch[NumDomains][32];
   grt_tb_inst entries[$];
 
   function void fail(string message);
@@ -71,15 +71,17 @@ class grt_tb_trace;
     return value;
   endfunction
 
-  // Parse x<n> or f<n>, n in decimal without leading zeros
+  // Parse x<n>, f<n> or v<n>, n in decimal without leading zeros
   function grt_operand_t parse_register(string text);
     grt_operand_t operand;
     int index;
     int value;
     operand = '0;
     if (text == "-") return operand;
-    if (text.len() < 2 || text.len() > 3 || (text[0] != "x" && text[0] != "f") || (text.len() == 3 && text[1] == "0"))
+    if (text.len() < 2 || text.len() > 3 || (text[0] != "x" && text[0] != "f" && text[0] != "v") ||
+        (text.len() == 3 && text[1] == "0"))
       fail($sformatf("bad register \"%s\"", text));
+    if (text[0] == "v" && !VectorBuild) fail($sformatf("vector register \"%s\" in the scalar build", text));
     index = 0;
     for (int i = 1; i < text.len(); i++) begin
       value = digit(text[i], 1'b0);
@@ -88,7 +90,7 @@ class grt_tb_trace;
     end
     if (index > 31) fail($sformatf("bad register \"%s\"", text));
     operand.valid = 1'b1;
-    operand.domain = text[0] == "f" ? GRT_DOMAIN_FP : GRT_DOMAIN_INT;
+    operand.domain = text[0] == "f" ? GRT_DOMAIN_FP : text[0] == "v" ? GRT_DOMAIN_VEC : GRT_DOMAIN_INT;
     operand.index = grt_reg_t'(index);
     return operand;
   endfunction
@@ -108,50 +110,118 @@ class grt_tb_trace;
     initial_value[d][operand.index] = value;
   endfunction
 
+  // Split a vector result on commas, one value per register of the group
+  function void parse_results(string text, ref bit [63:0] results[$]);
+    int start;
+    results.delete();
+    start = 0;
+    for (int i = 0; i <= text.len(); i++)
+      if (i == text.len() || text[i] == ",") begin
+        results.push_back(parse_hex(text.substr(start, i - 1), "result"));
+        start = i + 1;
+      end
+  endfunction
+
+  // Crack a line into one micro-op per register of its group, in program order
   function void read_entry(string fields[$]);
-    grt_tb_inst inst;
-    grt_operand_t operand;
+    grt_decode_uop_t decode;
+    bit [63:0] results[$];
+    int group_size;
+    bit masked;
+    bit vector;
     int int_sources;
-    inst = new();
     if (entries.size() == 0) arch = initial_value;
     void'(parse_hex(fields[0], "pc"));
-    inst.name = $sformatf("%s pc %s line %0d", fields[1], fields[0], line_number);
-    inst.pos = entries.size();
-    inst.decode = '0;
-    inst.decode.valid = 1'b1;
+    decode = '0;
+    decode.valid = 1'b1;
 
     // Decode fields
     case (fields[2])
-      "-": inst.decode.branch = GRT_BRANCH_NONE;
-      "cond": inst.decode.branch = GRT_BRANCH_COND;
-      "jal": inst.decode.branch = GRT_BRANCH_JAL;
-      "jalr": inst.decode.branch = GRT_BRANCH_JALR;
+      "-": decode.branch = GRT_BRANCH_NONE;
+      "cond": decode.branch = GRT_BRANCH_COND;
+      "jal": decode.branch = GRT_BRANCH_JAL;
+      "jalr": decode.branch = GRT_BRANCH_JALR;
       default: fail($sformatf("bad branch kind \"%s\"", fields[2]));
     endcase
+    group_size = 1;
+    masked = 1'b0;
     if (fields[3] != "-")
       for (int i = 0; i < fields[3].len(); i++)
         case (fields[3][i])
-          "m": inst.decode.move = 1'b1;
-          "l": inst.decode.memory = 1'b1;
+          "m": decode.move = 1'b1;
+          "l": decode.memory = 1'b1;
+          "v": masked = 1'b1;
+          "2", "4", "8": begin
+            if (group_size != 1) fail($sformatf("bad flags \"%s\"", fields[3]));
+            group_size = digit(fields[3][i], 1'b0);
+          end
           default: fail($sformatf("bad flags \"%s\"", fields[3]));
         endcase
-    inst.decode.dest = parse_register(fields[4]);
+    decode.dest = parse_register(fields[4]);
+    vector = decode.dest.valid && decode.dest.domain == GRT_DOMAIN_VEC;
     int_sources = 0;
-    for (int k = 0; k < NumSources; k++) begin
-      inst.decode.src[k] = parse_register(fields[5 + k]);
-      if (inst.decode.src[k].valid && inst.decode.src[k].domain == GRT_DOMAIN_INT) int_sources++;
+    for (int k = 0; k < 3; k++) begin
+      decode.src[k] = parse_register(fields[5 + k]);
+      if (decode.src[k].valid && decode.src[k].domain == GRT_DOMAIN_INT) int_sources++;
+      if (decode.src[k].valid && decode.src[k].domain == GRT_DOMAIN_VEC) vector = 1'b1;
     end
     if (int_sources > 2) fail("more than two integer sources");
 
-    // Logged result
-    if (fields[8] == "-") begin
-      if (inst.decode.dest.valid) fail("destination without a result");
-      inst.result = '0;
-    end else begin
-      if (!inst.decode.dest.valid) fail("result without a destination");
-      inst.result = parse_hex(fields[8], "result");
-      if (!grt_tb_renamed(inst.decode.dest) && inst.result != 0) fail("x0 written with a nonzero result");
+    // Mask v0 in the last source
+    if (masked) begin
+      if (!VectorBuild) fail("masked instruction in the scalar build");
+      decode.src[NumSources - 1].valid = 1'b1;
+      decode.src[NumSources - 1].domain = GRT_DOMAIN_VEC;
+      decode.src[NumSources - 1].index = '0;
+      vector = 1'b1;
     end
+    if (vector && decode.move) fail("move flag on a vector instruction");
+    if (group_size != 1 && !vector) fail("group size without a vector operand");
+    if (group_size != 1 && decode.dest.valid && decode.dest.domain != GRT_DOMAIN_VEC)
+      fail("group size with a scalar destination");
+
+    // Logged results, one per register of a vector destination
+    if (fields[8] == "-") begin
+      if (decode.dest.valid) fail("destination without a result");
+      for (int i = 0; i < group_size; i++) results.push_back(64'd0);
+    end else begin
+      if (!decode.dest.valid) fail("result without a destination");
+      parse_results(fields[8], results);
+      if (results.size() != group_size)
+        fail($sformatf("%0d results for a group of %0d registers", results.size(), group_size));
+    end
+
+    for (int i = 0; i < group_size; i++) add_entry(fields, crack(decode, i), results[i], group_size == 1 ? -1 : i);
+  endfunction
+
+  // Name register i of every vector group, leaving the mask on v0
+  function grt_decode_uop_t crack(grt_decode_uop_t decode, int part);
+    grt_decode_uop_t cracked;
+    cracked = decode;
+    if (decode.dest.valid && decode.dest.domain == GRT_DOMAIN_VEC) begin
+      if (int'(decode.dest.index) + part > 31) fail("destination group past v31");
+      cracked.dest.index = grt_reg_t'(int'(decode.dest.index) + part);
+    end
+    for (int k = 0; k < 3; k++)
+      if (decode.src[k].valid && decode.src[k].domain == GRT_DOMAIN_VEC) begin
+        if (int'(decode.src[k].index) + part > 31) fail($sformatf("source %0d group past v31", k));
+        cracked.src[k].index = grt_reg_t'(int'(decode.src[k].index) + part);
+      end
+    return cracked;
+  endfunction
+
+  // Execute one micro-op against the architectural state
+  function void add_entry(string fields[$], grt_decode_uop_t decode, bit [63:0] result, int part);
+    grt_tb_inst inst;
+    grt_operand_t operand;
+    inst = new();
+    inst.name = $sformatf("%s pc %s line %0d%s", fields[1], fields[0], line_number,
+                          part < 0 ? "" : $sformatf(" part %0d", part));
+    inst.pos = entries.size();
+    inst.decode = decode;
+    inst.result = result;
+    if (!grt_tb_renamed(inst.decode.dest) && inst.decode.dest.valid && inst.result != 0)
+      fail("x0 written with a nonzero result");
 
     // Read the sources as program order leaves them
     for (int k = 0; k < NumSources; k++) begin

@@ -19,6 +19,30 @@ typedef enum int {
   GRT_TB_KINDS
 } grt_tb_kind_e;
 
+// Vector kinds of the generator, drawn only in the vector build
+typedef enum int {
+  GRT_TB_V_ARITH,
+  GRT_TB_V_MACC,
+  GRT_TB_V_LOAD,
+  GRT_TB_V_STORE,
+  GRT_TB_V_SCALAR,
+  GRT_TB_V_MOVE,
+  GRT_TB_V_COMPARE,
+  GRT_TB_VSETVLI,
+  GRT_TB_VECTOR_KINDS
+} grt_tb_vector_e;
+
+// Vector memory addressing
+typedef enum int {
+  GRT_TB_UNIT_STRIDE,
+  GRT_TB_STRIDED,
+  GRT_TB_INDEXED,
+  GRT_TB_ADDRESSING
+} grt_tb_addressing_e;
+
+// The vector domain exists only in the vector build
+localparam bit VectorBuild = NumDomains > int'(GRT_DOMAIN_VEC);
+
 // Move forms of the generator
 typedef enum int {
   GRT_TB_MV,
@@ -70,13 +94,30 @@ function automatic bit grt_tb_needs_checkpoint(grt_decode_uop_t decode);
 endfunction
 
 // A move that the block must consider for elimination
+// A move that the block must consider for elimination. The vector domain eliminates no move.
 function automatic bit grt_tb_move_candidate(grt_decode_uop_t decode);
   return decode.valid && decode.move && grt_tb_renamed(decode.dest) && grt_tb_renamed(decode.src[0]) &&
-         decode.src[0].domain == decode.dest.domain && decode.src[0].index != decode.dest.index;
+         decode.src[0].domain == decode.dest.domain && decode.src[0].index != decode.dest.index &&
+         decode.dest.domain != GRT_DOMAIN_VEC;
 endfunction
 
 function automatic string grt_tb_register(grt_domain_e domain, int index);
-  return $sformatf("%s%0d", domain == GRT_DOMAIN_FP ? "f" : "x", index);
+  string prefix;
+  case (domain)
+    GRT_DOMAIN_FP: prefix = "f";
+    GRT_DOMAIN_VEC: prefix = "v";
+    default: prefix = "x";
+  endcase
+  return $sformatf("%s%0d", prefix, index);
+endfunction
+
+// Count the sources of a micro-op in one domain, which is its map lookups there
+function automatic int grt_tb_lookups(grt_decode_uop_t decode, grt_domain_e domain);
+  int count;
+  count = 0;
+  for (int k = 0; k < NumSources; k++)
+    if (decode.src[k].valid && decode.src[k].domain == domain) count++;
+  return count;
 endfunction
 
 // Seeded random stream, independent of the simulator
