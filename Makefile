@@ -165,18 +165,25 @@ mutants:
 # Spike cases
 CASES_INT := sort search crc string list matmul calls loops moves
 CASES_FP := fma convert fmove
-CASES := $(CASES_INT) $(CASES_FP)
+CASES_VEC := vaxpy vgather vmask vscalar vflight
+CASES := $(CASES_INT) $(CASES_FP) $(CASES_VEC)
 CASES_DIR := dv/tests/cases
 CASES_COMMON := $(CASES_DIR)/grt_start.S $(CASES_DIR)/grt_cases.ld $(CASES_DIR)/grt_cases.h
 RISCV_CC := riscv64-unknown-elf-gcc
-RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -Wall -Werror --specs=picolibc.specs \
+RISCV_ARCH := -march=rv64gc -mabi=lp64d
+RISCV_CFLAGS = $(RISCV_ARCH) -mcmodel=medany -O2 -Wall -Werror --specs=picolibc.specs \
   -nostartfiles -T $(CASES_DIR)/grt_cases.ld -Wl,--no-warn-rwx-segments
 PYTHON ?= python3
 # The spike package on PyPI ships its binary inside the riscv module
 SPIKE = $(shell $(PYTHON) -c 'import importlib.util as u, os; s = u.find_spec("riscv"); \
   print(os.path.join(s.submodule_search_locations[0], "data", "bin", "spike") if s else "")' 2> /dev/null)
-SPIKE_FLAGS := --isa=rv64gc -m0x80000000:0x100000 --log-commits
+SPIKE_ISA := rv64gc
+SPIKE_FLAGS = --isa=$(SPIKE_ISA) -m0x80000000:0x100000 --log-commits
 SPIKE_TIMEOUT ?= 60
+# Vector cases, with VLEN in bits set through Spike's zvl extension
+SPIKE_VLEN := 128
+$(CASES_VEC:%=build/cases/%.elf): RISCV_ARCH := -march=rv64gcv -mabi=lp64d
+$(CASES_VEC:%=build/cases/%.log): SPIKE_ISA := rv64gcv_zvl$(SPIKE_VLEN)b
 
 .PHONY: cases
 .PRECIOUS: build/cases/%.elf build/cases/%.log

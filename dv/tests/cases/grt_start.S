@@ -23,6 +23,12 @@ _start:
 	csrs mstatus, t0
 	fscsr zero
 
+#ifdef __riscv_vector
+	# Enable the vector unit through mstatus.VS in vector builds only
+	li t0, 0x200
+	csrs mstatus, t0
+#endif
+
 	# Run the case
 	call main
 
