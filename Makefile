@@ -50,7 +50,7 @@ TEST_CHECKS := $(TB_TESTS:%=tb.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_sma
   $(MVELIM_TESTS:%=mvelim.%)
 
 .PHONY: all ci lint lint-vector test elab synth mutants clean
-.PHONY: build-tb build-free build-free_small build-mvelim synth-run
+.PHONY: build-tb build-free build-free_small build-mvelim synth-run sta sta-check sta-run
 
 all: ci
 
@@ -135,26 +135,71 @@ elab-%:
 	  sed -n '/^== loops/,/^== end/p' build/elab/$*.log | grep -E '^(== |grt_rename/|Warning: |    wire )' | grep -v '^== end'; \
 	  grep -E '^ERROR|error:' build/elab/$*.log; } | head -n 60 | sed 's/^/       /'
 
-# Synthesis
+# Synthesis through the OpenROAD flow scripts
+FLOW_HOME ?= /opt/orfs/flow
+ORFS := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk
+ORFS_REPORTS := build/orfs/reports/asap7/grt_rename/base
+ORFS_RESULTS := build/orfs/results/asap7/grt_rename/base
+SYNTH_STAT := $(ORFS_REPORTS)/synth_stat.txt
+
 synth:
 	@rm -rf build/results/synth
-	@$(CHECK) synth synth.scalar -- $(SUBMAKE) synth-run
+	@$(CHECK) synth synth.scalar --timeout 3600 -- $(SUBMAKE) synth-run
 	@grep -h '^flip-flop bits' build/logs/synth.scalar.log || echo "flip-flop bits: not found"
+	@$(SUBMAKE) STA_GROUP=synth sta-check
 	@$(SUMMARY) synth $(SUMMARY_END)
 
-# Sum every flip-flop cell type of the stat report and fail past the limit or on a word-level flop
+# Synthesize from scratch, so that a changed config.mk takes effect
+# Sum every flip-flop cell of the stat report, a multi-bit cell (H2V2, V2) by its bits, and fail
+# past the limit or on a cell left unmapped.
 synth-run:
-	@mkdir -p build/synth
-	@rm -f build/synth/grt_scalar_stat.txt
-	$(YOSYS) -q -l build/synth/grt_scalar.log -p 'read_slang $(scalar_FILES) --top grt_rename; script syn/grt_synth.ys'
-	@bits=$$(awk '/^=== grt_rename ===/ { top = 1 } \
-	  top && $$2 ~ /^\$$_.*FF.*_$$/ { count += $$1 } \
-	  top && $$2 ~ /^\$$([a-z]*dff|ff)/ { coarse = 1 } \
-	  top && $$2 == "cells" { seen = 1 } \
-	  END { if (seen && !coarse) print count + 0 }' build/synth/grt_scalar_stat.txt); \
-	if [ -z "$$bits" ]; then echo "flip-flop bits: not parsed from build/synth/grt_scalar_stat.txt"; exit 1; fi; \
+	$(ORFS) clean_synth
+	$(ORFS) synth
+	@bits=$$(awk '/^=== / { top = ($$2 == "grt_rename") } \
+	  top && $$1 ~ /^[0-9]+$$/ && $$NF == "cells" { seen = 1 } \
+	  top && $$1 ~ /^[0-9]+$$/ && $$NF ~ /^(DFF|SDF)/ { n = 1; \
+	    if (match($$NF, /H[0-9]+V[0-9]+X/)) { split(substr($$NF, RSTART + 1, RLENGTH - 2), hv, "V"); n = hv[1] * hv[2] } \
+	    else if (match($$NF, /V[0-9]+X/)) { n = substr($$NF, RSTART + 1, RLENGTH - 2) } \
+	    count += $$1 * n } \
+	  top && $$1 ~ /^[0-9]+$$/ && $$NF ~ /^\$$/ { generic = 1 } \
+	  END { if (seen && !generic) print count + 0 }' $(SYNTH_STAT)); \
+	if [ -z "$$bits" ]; then echo "flip-flop bits: not parsed from $(SYNTH_STAT)"; exit 1; fi; \
 	echo "flip-flop bits: $$bits (limit $(FF_LIMIT))"; \
 	[ "$$bits" -le $(FF_LIMIT) ]
+
+# Static timing of the synthesized netlist at the slow corner, failing on negative setup slack
+# or on a stage missing from the summary
+STA_REPORT := build/sta/grt_rename_sta.rpt
+STA_GROUP ?= sta
+
+sta:
+	@rm -rf build/results/sta
+	@$(SUBMAKE) sta-check
+	@$(SUMMARY) sta $(SUMMARY_END)
+
+sta-check:
+	@$(CHECK) $(STA_GROUP) sta.scalar --timeout 1800 -- $(SUBMAKE) sta-run
+	@sed -n '/^== summary/,/^== end/p' $(STA_REPORT) 2>/dev/null | grep -E '^(stage|overall)' \
+	  || echo "timing summary: not found"
+
+sta-run:
+	@mkdir -p build/sta
+	@rm -f $(STA_REPORT)
+	@test -s $(ORFS_RESULTS)/1_2_yosys.v || { echo "no netlist, run make synth first"; exit 1; }
+	@wc=$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	bc=$$($(ORFS) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	if [ -z "$$wc" ] || [ -z "$$bc" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
+	echo "sta on $(ORFS_RESULTS)/1_2_yosys.v, report in $(STA_REPORT)"; \
+	env STA_NETLIST=$(ORFS_RESULTS)/1_2_yosys.v STA_SDC=$(ROOT)/syn/grt_rename.sdc \
+	  WC_LIB_FILES="$$wc" BC_LIB_FILES="$$bc" \
+	  sta -no_init -no_splash -exit syn/grt_sta.tcl > $(STA_REPORT) 2>&1
+	@awk '/^== summary/ { on = 1 } \
+	  on && /^stage (S1|S2|retirement|recovery|handshake): worst setup slack -?[0-9.]+ ps/ { stage[$$2] = 1; if ($$6 < 0) bad = 1 } \
+	  on && /^overall: worst setup slack -?[0-9.]+ ps/ { overall = 1; if ($$5 < 0) bad = 1 } \
+	  /^== end/ { done = 1 } \
+	  END { n = 0; for (s in stage) n++; \
+	    if (!done || n != 5 || !overall) { print "timing summary incomplete in $(STA_REPORT)"; exit 1 } \
+	    if (bad) { print "negative setup slack at WC, see $(STA_REPORT)"; exit 1 } }' $(STA_REPORT)
 
 # Deliberate test bugs
 mutants:
@@ -163,4 +208,4 @@ mutants:
 	@$(SUMMARY) mutants $(SUMMARY_END)
 
 clean:
-	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants
+	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants

@@ -1,0 +1,37 @@
+# ASAP7 flow settings of the scalar build
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ROOT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+# Design
+export DESIGN_NAME = grt_rename
+export PLATFORM = asap7
+export VERILOG_FILES = $(addprefix $(ROOT_DIR)/,$(shell grep -v '^[[:space:]]*\(//\|$$\)' $(ROOT_DIR)/rtl/grt_scalar.f))
+export SDC_FILE = $(SYN_DIR)/grt_rename.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Map for least area, since the clock leaves slack at the slow corner
+export ABC_AREA = 1
+
+# Flow folders
+export WORK_HOME = $(ROOT_DIR)/build/orfs
+export NUM_CORES := $(shell nproc)
+export TMPDIR = /tmp
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Leave adders to ABC
+export ADDER_MAP_FILE :=
+
+# Floorplan
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

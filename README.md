@@ -56,7 +56,7 @@ Software sees no register of this block, so there is no register header.
 | `dv/unit/` | unit testbenches of the free list and of move elimination |
 | `dv/mutants/` | table of deliberate test bugs |
 | `doc/` | specification and design review |
-| `syn/` | Yosys scripts for elaboration checks and synthesis |
+| `syn/` | Yosys script for elaboration checks, flow settings (`config.mk`), timing constraints and the static timing script |
 | `scripts/` | check runner, summary and mutant scripts |
 
 ## Running the checks
@@ -68,9 +68,11 @@ make ci
 ```
 
 It runs `make lint`, `make test`, `make elab`, `make synth` and `make mutants` and ends with a line `N passed, N failed`.
+`make synth` synthesizes the scalar build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on the netlist.
+`make sta` repeats only the timing check on the last netlist.
 `bash .ci/run` installs what is missing and runs the same command.
 Each target can also be run alone.
-The tools are Verilator 5.052, slang, Yosys with its slang front end, and GNU make with Python 3.
+The tools are Verilator 5.052, slang, Yosys with its slang front end, OpenSTA, the OpenROAD flow scripts (found at `FLOW_HOME`, by default `/opt/orfs/flow`), and GNU make with Python 3.
 
 ## Results
 
@@ -83,17 +85,20 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cycles from a redirect with a checkpoint to the first correct-path group taken | at most 2 | 1 | `make test` (`tb.perf_redirect`) |
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
 | Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
-| Flip-flop bits from the Yosys stat report (generic cells, no ABC mapping) | at most 14,000 | 11,874 | `make synth` |
+| Flip-flop bits from the Yosys stat report of the ASAP7 netlist | at most 14,000 | 11,872 | `make synth` (`synth.scalar`) |
+| Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 466 ps | `make synth` (`sta.scalar`) |
 
-Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to generic Yosys cells and runs no timing analysis.
+The timing figures come from the synthesized netlist with ideal clocks and no wire parasitics, so layout will take some of the slack.
+The report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
+The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | Vector build not tested | `rtl/grt_vector.f` elaborates and lints (`make lint-vector`) but has no tests, four-source steering of vector memory ops is untested, and vector tags are stored with eight bits. |
-| No timing, layout, coverage or formal results | ASAP7 synthesis with static timing, `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. The elimination decision and the retirement release are the paths expected to be longest. |
+| No layout, coverage or formal results | `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. Timing is measured only before placement. |
 | Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
 | Spike replay not built | No RISC-V program has been run through the block, so the 5.7 micro-ops per cycle target has been measured on random streams only. |
-| `make ci` takes about 38 minutes on 8 cores | Each of the 30 mutants rebuilds the top-level testbench (about two minutes under load), which puts the run above the half-hour aim. |
+| `make ci` takes about 38 minutes on 8 cores, before the flow's synthesis | Each of the 30 mutants rebuilds the top-level testbench (about two minutes under load), which puts the run above the half-hour aim. `make synth` now runs the flow's synthesis and static timing, which took 14.5 minutes under load in place of about 3, and the whole run has not been timed again. |
 | Steering depth in the vector build | An estimate without placement puts the vector build's S1 steering at about 2.1 ns before the map read, which leaves little of the 3.125 ns cycle for the decoder's input delay. |
