@@ -89,7 +89,8 @@ Every figure below was measured on the scalar build by the make target named wit
 | Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 466 ps | `make synth` (`sta.scalar`) |
 
 The timing figures come from the synthesized netlist with ideal clocks and no wire parasitics, so layout will take some of the slack.
-The report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
+The flip-flop count is read from the flow's stat report `build/orfs/reports/asap7/grt_rename/base/synth_stat.txt`, and the timing report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
+The hold slack at the fast corner (BC) is printed too but does not decide the check.
 The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`.
 
 ## Known issues
