@@ -3,7 +3,7 @@
 ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 NPROC := $(shell nproc)
 JOBS ?= $(NPROC)
-MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) / 2 > 1 ? $(NPROC) / 2 : 1 )))
+MUTANT_JOBS ?= $(JOBS)
 SEED ?= 1
 TEST_TIMEOUT ?= 600
 MUTANT_TIMEOUT ?= 300
@@ -85,8 +85,19 @@ lint-slang.%:
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
 build = mkdir -p build/$(1) build/logs; echo "BUILD  $(1)"; \
-  $(VERILATOR_SIM) --top-module $(2) --Mdir build/$(1) -o $(2) $(3) > build/logs/build.$(1).log 2>&1 \
-  || { rm -f build/$(1)/$(2); echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }
+  { $(if $(REUSE),$(call build_reuse,$(1),$(2),$(3)),$(VERILATOR_SIM) $(SIM_FLAGS) --top-module $(2) --Mdir build/$(1) -o $(2) $(3)); } \
+  > build/logs/build.$(1).log 2>&1 || { rm -f build/$(1)/$(2); echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }
+
+# Mutant builds
+# MUTANT=1 keeps every module in its own files and numbers temporaries per module, so a one-line fault changes
+# only the files of its own module. REUSE names the build folder of an unmutated copy built that way: the build
+# starts from its objects, verilates into a scratch folder and takes over only the files that differ, so make
+# recompiles just those. A changed class header still recompiles everything, because every file includes it.
+SIM_FLAGS := $(if $(MUTANT),-fno-inline -fno-dfg --output-groups 0)
+build_reuse = cp -a $(REUSE)/$(1)/. build/$(1) && rm -rf build/$(1).new && \
+  $(subst --binary,--cc --exe --main,$(VERILATOR_SIM)) $(SIM_FLAGS) --top-module $(2) --Mdir build/$(1).new -o $(2) $(3) && \
+  (cd build/$(1).new && for file in *; do cmp -s $$file ../$(1)/$$file || cp $$file ../$(1)/; done) && \
+  $(MAKE) -C build/$(1) -f V$(2).mk -j $(JOBS)
 
 build-tb:
 	@$(call build,tb,grt_tb,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/tb/tb.f)
@@ -159,7 +170,7 @@ synth-run:
 # Deliberate test bugs
 mutants:
 	@rm -rf build/results/mutants
-	@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) $(ROOT)/scripts/grt_mutant_run.sh dv/mutants/mutants.tsv
+	@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) REF_JOBS=$(JOBS) $(ROOT)/scripts/grt_mutant_run.sh dv/mutants/mutants.tsv
 	@$(SUMMARY) mutants $(SUMMARY_END)
 
 clean:

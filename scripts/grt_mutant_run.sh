@@ -10,9 +10,20 @@ limit=${MUTANT_TIMEOUT:-300}
 export MUTANT_TIMEOUT=$limit
 mkdir -p build/logs build/results/mutants
 
-# Run a test on the unchanged tree unless make test has already run it
-baseline() {
-  [ -f "build/results/test/$1" ] || make -f "$root/Makefile" --no-print-directory "test-$1" > /dev/null 2>&1
+ref=build/mutants/ref
+
+# Build the testbenches of the named tests from an unmutated copy and run the tests on it
+reference() {
+  echo "building the unmutated reference for $*"
+  rm -rf "$ref"
+  mkdir -p "$ref"
+  cp -r rtl dv "$ref"/
+  make -C "$ref" -f "$root/Makefile" --no-print-directory -j "$jobs" JOBS="${REF_JOBS:-2}" \
+    TEST_TIMEOUT="$limit" KNOWN_ISSUES= MUTANT=1 "${@/#/test-}" > build/logs/mutant.reference.log 2>&1
+  for test in "$@"; do
+    echo "reference $test: $(cat "$ref/build/results/test/$test" 2>/dev/null || echo "no result")"
+  done
+  export MUTANT_REFERENCE=$root/$ref/build
 }
 
 # Replace the old text once on its line
@@ -38,7 +49,7 @@ EOF
 
 # Apply one row to a copy of rtl/ and dv/, then build and run its test
 run_one() {
-  local id=$1 row file line old new test note dir log status verdict
+  local id=$1 row file line old new test note dir log status verdict start=$SECONDS
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   file=$(cut -f2 <<< "$row")
   line=$(cut -f3 <<< "$row")
@@ -52,21 +63,21 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl dv "$dir"/
 
-  if [ "$(cat "build/results/test/$test" 2>/dev/null)" != PASS ]; then
+  if [ "$(cat "$ref/build/results/test/$test" 2>/dev/null)" != PASS ]; then
     verdict="FAIL test does not pass unmutated"
-    echo "$test does not pass without the mutant, see build/logs/$test.log" > "$log"
+    echo "$test does not pass without the mutant, see $ref/build/logs/$test.log" > "$log"
   elif ! apply_fault "$dir/$file" "$line" "$old" "$new"; then
     verdict="FAIL old text not on line"
     echo "'$old' not found on $file:$line" > "$log"
   else
-    # Build and run the test in the copy
+    # Rebuild what the fault changed on top of the reference, then run the test in the copy
     make -C "$dir" -f "$root/Makefile" --no-print-directory JOBS=2 TEST_TIMEOUT="$limit" \
-      KNOWN_ISSUES= "test-$test" > "$log" 2>&1
+      KNOWN_ISSUES= MUTANT=1 REUSE="$MUTANT_REFERENCE" "test-$test" > "$log" 2>&1
     cat "$dir/build/logs/$test.log" >> "$log" 2>/dev/null
     status=$(cat "$dir/build/results/test/$test" 2>/dev/null || echo "FAIL no result")
     case $status in
       PASS) if [[ $note == waived:* ]]; then verdict="PASS survived, $note"; else verdict="FAIL survived"; fi ;;
-      "FAIL not built") verdict="FAIL build error" ;;
+      "FAIL not built") verdict="FAIL build error"; cat "$dir"/build/logs/build.*.log >> "$log" 2>/dev/null ;;
       "FAIL timeout"*) verdict="FAIL timeout" ;;
       "FAIL no result") verdict="FAIL no result" ;;
       *) verdict="PASS killed" ;;
@@ -76,12 +87,12 @@ run_one() {
 
   # Record and report
   echo "$verdict" > "build/results/mutants/mutant.$id"
-  printf '%-6s mutant %s %s:%s %s -> %s (%s: %s)\n' "${verdict%% *}" "$id" "$file" "$line" \
-    "'$old'" "'$new'" "$test" "${verdict#* }"
+  printf '%-6s mutant %s %s:%s %s -> %s (%s: %s, %d s)\n' "${verdict%% *}" "$id" "$file" "$line" \
+    "'$old'" "'$new'" "$test" "${verdict#* }" $((SECONDS - start))
 }
 
 if [ $# -ge 2 ]; then
-  baseline "$(awk -F'\t' -v id="$2" '$1 == id { print $7 }' "$table")"
+  [ -n "${MUTANT_REFERENCE:-}" ] || reference "$(awk -F'\t' -v id="$2" '$1 == id { print $7 }' "$table")"
   run_one "$2"
   exit 0
 fi
@@ -99,9 +110,7 @@ if [ "$waived" -gt 2 ]; then
 fi
 
 # Run every row in parallel
-for test in $(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $7 }' "$table" | sort -u); do
-  baseline "$test"
-done
+reference $(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $7 }' "$table" | sort -u)
 echo "running $(wc -w <<< "$ids") mutants, $jobs at a time"
 xargs -P "$jobs" -I{} "$0" "$table" {} <<< "$ids"
 

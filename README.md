@@ -72,6 +72,12 @@ It runs `make lint`, `make test`, `make elab`, `make synth` and `make mutants` a
 Each target can also be run alone.
 The tools are Verilator 5.052, slang, Yosys with its slang front end, and GNU make with Python 3.
 
+`make mutants` applies each row of `dv/mutants/mutants.tsv` alone to a copy of `rtl/` and `dv/`, rebuilds the testbench that the row names and runs its test.
+A row passes when a check or the watchdog fails the test, and a build error or a time-out counts against the row.
+The stage first builds and runs an unmutated reference with every module in its own C++ files and with temporaries numbered per module (`MUTANT=1`).
+Each copy then starts from the reference objects, and make recompiles only the files that the fault changed, which is usually one module.
+A fault that adds or removes a member of a module class changes a header that every file includes, so that row recompiles the whole testbench.
+
 ## Results
 
 Every figure below was measured on the scalar build by the make target named with it.
@@ -95,5 +101,5 @@ Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to gener
 | No timing, layout, coverage or formal results | ASAP7 synthesis with static timing, `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. The elimination decision and the retirement release are the paths expected to be longest. |
 | Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
 | Spike replay not built | No RISC-V program has been run through the block, so the 5.7 micro-ops per cycle target has been measured on random streams only. |
-| `make ci` takes about 38 minutes on 8 cores | Each of the 30 mutants rebuilds the top-level testbench (about two minutes under load), which puts the run above the half-hour aim. |
+| `make ci` not timed since `make mutants` reuses its builds | The last full run took about 38 minutes on 8 cores, most of it in `make mutants`. `make mutants` now takes about 3,250 CPU seconds including its reference build, against about 6,000 before. Spread over 8 free cores that is about 7 minutes, but it was measured on a shared machine only. The rows whose fault changes a class header (7, 17, 23, 25, 28 and 29) recompile their whole testbench and take most of that time. |
 | Steering depth in the vector build | An estimate without placement puts the vector build's S1 steering at about 2.1 ns before the map read, which leaves little of the 3.125 ns cycle for the decoder's input delay. |
