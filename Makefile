@@ -28,6 +28,9 @@ MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
+# Execution may wake only tags in flight and a tag is allocated only while free, so no legal
+# stimulus wakes a tag in the cycle its group allocates it.
+KNOWN_ISSUES += coverage.scalar.cover.c_wakeup_alloc
 
 export KNOWN_ISSUES
 
@@ -49,7 +52,7 @@ LINT_BUILDS := scalar small checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
   $(MVELIM_TESTS:%=mvelim.%)
 
-.PHONY: all ci lint lint-vector test elab synth mutants clean
+.PHONY: all ci lint lint-vector test elab synth mutants coverage clean
 .PHONY: build-tb build-free build-free_small build-mvelim synth-run
 
 all: ci
@@ -85,7 +88,7 @@ lint-slang.%:
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
 build = mkdir -p build/$(1) build/logs; echo "BUILD  $(1)"; \
-  $(VERILATOR_SIM) --top-module $(2) --Mdir build/$(1) -o $(2) $(3) > build/logs/build.$(1).log 2>&1 \
+  $(VERILATOR_SIM) $(COVERAGE_FLAGS) --top-module $(2) --Mdir build/$(1) -o $(2) $(3) > build/logs/build.$(1).log 2>&1 \
   || { rm -f build/$(1)/$(2); echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }
 
 build-tb:
@@ -101,8 +104,10 @@ build-mvelim:
 	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
 
 # Tests
-run_test = $(CHECK) test $(1) --expect '^PASS $(3) seed $(SEED)( |$$)' --timeout $(TEST_TIMEOUT) -- \
-  $(2) +test=$(3) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
+  $(CHECK) test $(1) --expect '^PASS $(3) seed $(SEED)( |$$)' --timeout $(TEST_TIMEOUT) -- \
+  $(2) +test=$(3) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+  +verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat
 
 test:
 	@rm -rf build/results/test
@@ -162,5 +167,91 @@ mutants:
 	@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) $(ROOT)/scripts/grt_mutant_run.sh dv/mutants/mutants.tsv
 	@$(SUMMARY) mutants $(SUMMARY_END)
 
+# Coverage
+# The test builds of the repository itself are instrumented, so make test writes the data and
+# make coverage merges and checks it. Mutant copies build under build/mutants without it.
+COVERAGE ?= $(if $(filter $(ROOT),$(CURDIR)),1,0)
+COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/grt_coverage.vlt)
+COVERAGE_DATA := build/coverage/data
+COVERAGE_MIN := 90
+
+# Checks whose data each build merges, one line per build
+coverage_scalar_CHECKS := $(TEST_CHECKS)
+COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
+COVERAGE_CHECKS = $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS))
+
+# Run the checks without current data, then merge and check every build
+coverage:
+	@rm -rf build/results/coverage
+	@stale=$$(for check in $(COVERAGE_CHECKS); do \
+	  data=$(COVERAGE_DATA)/$$check.dat; \
+	  if [ ! -f $$data ] || [ -n "$$(find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
+	    -o -name '*.vlt' \) -newer $$data | head -n 1)" ]; then \
+	    echo test-$$check; fi; done); \
+	if [ -n "$$stale" ]; then \
+	  echo "running $$(echo $$stale | wc -w) checks without current coverage data"; \
+	  $(SUBMAKE) -j$(JOBS) -Otarget COVERAGE=1 $$stale; fi
+	@$(SUBMAKE) $(COVERAGE_BUILDS:%=coverage-report.%)
+	@$(SUMMARY) coverage $(SUMMARY_END)
+
+# Merge one build, write annotated sources, and count the figures of each unit
+# A line or branch point counts once per source position and is covered when any instance in any
+# check reaches it. The points read must match the summary of verilator_coverage.
+coverage-report.%:
+	@mkdir -p build/coverage/$* build/logs build/results/coverage
+	@rm -rf build/coverage/$*/annotated build/coverage/$*/report.txt
+	@echo "COVERAGE $*"
+	@present=; missing=; \
+	for check in $(coverage_$*_CHECKS); do \
+	  if [ -f $(COVERAGE_DATA)/$$check.dat ]; then present="$$present $(COVERAGE_DATA)/$$check.dat"; \
+	  else case " $$KNOWN_ISSUES " in \
+	    *" $$check "*) echo "no data from $$check (known issue)" ;; \
+	    *) missing="$$missing $$check" ;; esac; fi; done; \
+	$(CHECK) coverage coverage.$*.data -- sh -c 'echo "missing:$$1"; [ -z "$$1" ]' sh "$$missing"; \
+	$(CHECK) coverage coverage.$*.merge -- sh -c 'verilator_coverage --write build/coverage/$*/merged.dat "$$@" \
+	  && verilator_coverage --write-info build/coverage/$*/merged.info build/coverage/$*/merged.dat \
+	  && verilator_coverage --annotate build/coverage/$*/annotated --annotate-min 1 build/coverage/$*/merged.dat' sh $$present
+	@tr '\001\002' '|=' < build/coverage/$*/merged.dat 2>/dev/null | awk -v summary=build/logs/coverage.$*.merge.log ' \
+	  function field(name,   n, part, i) { n = split(key, part, "|"); \
+	    for (i = 1; i <= n; i++) if (index(part[i], name "=") == 1) return substr(part[i], length(name) + 2); return "" } \
+	  $$1 != "C" { next } \
+	  { count = $$NF + 0; key = $$0; sub(/^C .|. [0-9]+$$/, "", key); sub(/. [0-9]+$$/, "", key); type = field("t") } \
+	  type == "line" || type == "branch" { unit = field("f"); units[unit] = 1; raw[type]++; if (count > 0) rawhit[type]++; \
+	    point = unit SUBSEP field("l") SUBSEP field("n") SUBSEP type SUBSEP field("o"); \
+	    if (!(point in seen)) { seen[point] = 1; total[unit, type]++; all[type]++ } \
+	    if (count > 0 && !(point in covered)) { covered[point] = 1; hit[unit, type]++; allhit[type]++ } } \
+	  type == "user" || type == "covergroup" { name = field("h"); sub(/.*u_grt_cover\./, "", name); \
+	    printf "cover %s %d\n", name, count; covers++ } \
+	  function figure(label, h, t) { printf "%-28s lines %4d/%-4d %5.1f%%   branches %4d/%-4d %5.1f%%\n", label, \
+	    h["line"], t["line"], t["line"] ? 100 * h["line"] / t["line"] : 0, \
+	    h["branch"], t["branch"], t["branch"] ? 100 * h["branch"] / t["branch"] : 0 } \
+	  END { for (unit in units) { delete uh; delete ut; \
+	      uh["line"] = hit[unit, "line"]; ut["line"] = total[unit, "line"]; \
+	      uh["branch"] = hit[unit, "branch"]; ut["branch"] = total[unit, "branch"]; figure(unit, uh, ut) } \
+	    figure("total", allhit, all); \
+	    printf "points line %d/%d\npoints branch %d/%d\n", rawhit["line"], raw["line"], rawhit["branch"], raw["branch"]; \
+	    while ((getline text < summary) > 0) if (text ~ /^ *(line|branch) *:/) { \
+	      gsub(/[(),\/]/, " ", text); split(text, word, " "); printf "tool %s %d/%d\n", word[1], word[4], word[5] } \
+	    if (!covers) print "cover none 0" }' | sort > build/coverage/$*/report.txt
+	@grep -v '^\(tool\|points\) ' build/coverage/$*/report.txt | sed 's/^/       /'
+	@report=build/coverage/$*/report.txt; \
+	for kind in line branch; do \
+	  tool=$$(awk -v kind=$$kind '$$1 == "tool" && $$2 == kind { print $$3 }' $$report); \
+	  points=$$(awk -v kind=$$kind '$$1 == "points" && $$2 == kind { print $$3 }' $$report); \
+	  $(CHECK) coverage coverage.$*.$$kind.summary -- sh -c \
+	    'echo "verilator_coverage $$1, points read $$2"; [ -n "$$1" ] && [ "$$1" = "$$2" ]' sh "$$tool" "$$points"; \
+	done; \
+	awk '$$2 == "lines" { print $$1, $$3, $$6 }' $$report | while read -r unit lines branches; do \
+	  name=$$(basename $$unit .sv); \
+	  for pair in lines:$$lines branches:$$branches; do \
+	    kind=$${pair%%:*}; counts=$${pair#*:}; \
+	    $(CHECK) coverage coverage.$*.$$name.$$kind -- sh -c \
+	      'echo "$$1 $$2 hit, at least $$3% needed"; h=$${2%/*}; t=$${2#*/}; [ "$$t" -gt 0 ] && [ $$((h * 100)) -ge $$(($$3 * t)) ]' \
+	      sh $$unit $$counts $(COVERAGE_MIN); \
+	  done; done; \
+	awk '$$1 == "cover" { print $$2, $$3 }' $$report | while read -r name count; do \
+	  $(CHECK) coverage coverage.$*.cover.$$name -- sh -c 'echo "$$1 hit $$2 times"; [ "$$2" -gt 0 ]' sh $$name $$count; \
+	done
+
 clean:
-	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants
+	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants build/coverage

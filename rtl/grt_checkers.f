@@ -6,3 +6,4 @@ rtl/checkers/grt_mvelim_checker.sv
 rtl/checkers/grt_retire_checker.sv
 rtl/checkers/grt_recover_checker.sv
 rtl/checkers/grt_rename_checker.sv
+rtl/checkers/grt_cover.sv

@@ -1,0 +1,12 @@
+`verilator_config
+// Coverage exclusions
+
+// Bound checkers are verification code, and their cover properties stay counted as user points
+coverage_off -file "*rtl/checkers/*"
+
+// Testbenches
+coverage_off -file "*dv/tb/*"
+coverage_off -file "*dv/unit/*"
+
+// Standard package that Verilator compiles into every class-based testbench
+coverage_off -file "*/verilated_std.sv"

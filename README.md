@@ -55,6 +55,7 @@ Software sees no register of this block, so there is no register header.
 | `dv/tb/` | top-level testbench with behavioral decoder, dispatch and reorder buffer, execution units, branch unit and reference model |
 | `dv/unit/` | unit testbenches of the free list and of move elimination |
 | `dv/mutants/` | table of deliberate test bugs |
+| `dv/grt_coverage.vlt` | coverage exclusions, each with its reason |
 | `doc/` | specification and design review |
 | `syn/` | Yosys scripts for elaboration checks and synthesis |
 | `scripts/` | check runner, summary and mutant scripts |
@@ -70,6 +71,7 @@ make ci
 It runs `make lint`, `make test`, `make elab`, `make synth` and `make mutants` and ends with a line `N passed, N failed`.
 `bash .ci/run` installs what is missing and runs the same command.
 Each target can also be run alone.
+`make coverage` merges the coverage data that `make test` writes and checks the figures and cover points (see [dv/README.rst](dv/README.rst)). It is not part of `make ci` yet.
 The tools are Verilator 5.052, slang, Yosys with its slang front end, and GNU make with Python 3.
 
 ## Results
@@ -84,6 +86,9 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
 | Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
 | Flip-flop bits from the Yosys stat report (generic cells, no ABC mapping) | at most 14,000 | 11,874 | `make synth` |
+| Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit | 99.7% (320/321), every unit at least 97.8% | `make coverage` |
+| Branch points of the RTL covered, same tests | at least 90% in total and per unit | 97.3% (179/184), every unit at least 93.8% | `make coverage` |
+| Cover points of the test plan hit | every one | 20 of 21 (`c_wakeup_alloc` never) | `make coverage` |
 
 Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to generic Yosys cells and runs no timing analysis.
 
@@ -92,7 +97,8 @@ Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to gener
 | Issue | Reason |
 |---|---|
 | Vector build not tested | `rtl/grt_vector.f` elaborates and lints (`make lint-vector`) but has no tests, four-source steering of vector memory ops is untested, and vector tags are stored with eight bits. |
-| No timing, layout, coverage or formal results | ASAP7 synthesis with static timing, `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. The elimination decision and the retirement release are the paths expected to be longest. |
+| No timing, layout or formal results | ASAP7 synthesis with static timing, `make pnr` and the SymbiYosys proofs are not built yet, so none of them runs in CI. The elimination decision and the retirement release are the paths expected to be longest. |
+| Cover point `c_wakeup_alloc` never hit | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The check is listed in `KNOWN_ISSUES`. |
 | Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
 | Spike replay not built | No RISC-V program has been run through the block, so the 5.7 micro-ops per cycle target has been measured on random streams only. |
 | `make ci` takes about 38 minutes on 8 cores | Each of the 30 mutants rebuilds the top-level testbench (about two minutes under load), which puts the run above the half-hour aim. |
