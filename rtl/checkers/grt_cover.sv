@@ -425,6 +425,10 @@ module grt_cover
       assign refuse_queue_s2[domain] = refuse_queue;
       assign squash_saturated[domain] = squashed;
     end else begin : g_none
+      // Consume the boundary of a domain without move elimination
+      logic unused_boundary;
+      assign unused_boundary = ^{mvelim_rename_tag_s2[domain], recover_mvelim_rewind_wk[domain],
+                                 retire_mvelim_release_r1[domain], mvelim_retire_free_r1[domain]};
       assign refuse_saturated_s2[domain] = 1'b0;
       assign refuse_queue_s2[domain] = 1'b0;
       assign squash_saturated[domain] = 1'b0;
