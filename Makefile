@@ -34,6 +34,7 @@ KNOWN_ISSUES :=
 # Execution may wake only tags in flight and a tag is allocated only while free, so no legal
 # stimulus wakes a tag in the cycle its group allocates it.
 KNOWN_ISSUES += coverage.scalar.cover.c_wakeup_alloc
+KNOWN_ISSUES += coverage.vector.cover.c_wakeup_alloc
 
 export KNOWN_ISSUES
 

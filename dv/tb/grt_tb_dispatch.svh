@@ -198,7 +198,8 @@ class grt_tb_dispatch;
       advance = stage2.size() != 0 && dispatch_ready && stall == '0;
       if (ports.advance != advance)
         grt_tb_log::error($sformatf("advance %b, expected %b (S2 holds %0d, dispatch ready %b, need %s, free %s)",
-                                    ports.advance, advance, stage2.size(), dispatch_ready, per_domain(need), free_text()));
+                                    ports.advance, advance, stage2.size(), dispatch_ready, per_domain(need),
+                                    free_text()));
     end
     if (ports.take != '0 && stage2.size() != 0 && !ports.advance)
       grt_tb_log::error("group taken from decode while S2 is held");

@@ -154,7 +154,8 @@ class grt_tb_program;
       end
       GRT_TB_V_LOAD: begin
         addressing = grt_tb_addressing_e'(rng.pick(knobs.vector_addressing_weight));
-        inst.name = addressing == GRT_TB_UNIT_STRIDE ? "vle64.v" : addressing == GRT_TB_STRIDED ? "vlse64.v" : "vluxei64.v";
+        inst.name = addressing == GRT_TB_UNIT_STRIDE ? "vle64.v" :
+                    addressing == GRT_TB_STRIDED ? "vlse64.v" : "vluxei64.v";
         inst.decode.memory = 1'b1;
         inst.set_dest(GRT_DOMAIN_VEC, vector_register());
         inst.set_source(0, GRT_DOMAIN_INT, int_source());
@@ -163,7 +164,8 @@ class grt_tb_program;
       end
       GRT_TB_V_STORE: begin
         addressing = grt_tb_addressing_e'(rng.pick(knobs.vector_addressing_weight));
-        inst.name = addressing == GRT_TB_UNIT_STRIDE ? "vse64.v" : addressing == GRT_TB_STRIDED ? "vsse64.v" : "vsuxei64.v";
+        inst.name = addressing == GRT_TB_UNIT_STRIDE ? "vse64.v" :
+                    addressing == GRT_TB_STRIDED ? "vsse64.v" : "vsuxei64.v";
         inst.decode.memory = 1'b1;
         inst.set_source(0, GRT_DOMAIN_INT, int_source());
         if (addressing == GRT_TB_STRIDED) inst.set_source(1, GRT_DOMAIN_INT, int_source());
@@ -188,8 +190,9 @@ class grt_tb_program;
           0: begin
             inst.name = "vmv.x.s";
             inst.set_dest(GRT_DOMAIN_INT, int_dest());
-            inst.set_source(0, GRT_DOMAIN_VEC, dest);
+            inst.set_source(0, GRT_DOMAIN_VEC, vector_register());
           end
+          // Moves into element 0 keep the other elements, so the destination is a source too
           1: begin
             inst.name = "vmv.s.x";
             inst.set_dest(GRT_DOMAIN_VEC, dest);
@@ -199,7 +202,7 @@ class grt_tb_program;
           2: begin
             inst.name = "vfmv.f.s";
             inst.set_dest(GRT_DOMAIN_FP, pick_register(GRT_DOMAIN_FP));
-            inst.set_source(0, GRT_DOMAIN_VEC, dest);
+            inst.set_source(0, GRT_DOMAIN_VEC, vector_register());
           end
           default: begin
             inst.name = "vfmv.s.f";

@@ -134,23 +134,22 @@ class grt_tb_random_vector extends grt_tb_test;
     knobs.seed = 11;
     knobs.cycles = 30000;
     knobs.mix_weight = '{20, 6, 4, 3, 2, 5, 3, 4, 6, 10, 2, 2};
-    knobs.vector_rate = 550;
+    knobs.vector_rate = 350;
     knobs.vector_mix_weight = '{10, 4, 5, 4, 5, 3, 2, 2};
     knobs.vector_mask_rate = 350;
     knobs.vector_burst_rate = 20;
-    knobs.latency_min = 2;
-    knobs.latency_max = 24;
-    knobs.retire_max = 5;
-    knobs.retire_idle_rate = 200;
-    knobs.min_redirects = 20;
-    knobs.min_flushes = 20;
-    knobs.min_walks = 5;
-    knobs.min_vector_stalls = 200;
-    knobs.min_vector_splits = 100;
-    knobs.min_four_sources = 1000;
-    knobs.min_masked_memory = 300;
-    knobs.min_indexed_memory = 300;
-    knobs.min_vector_scalar = 1000;
+    knobs.latency_max = 12;
+    knobs.branch_latency_min = 10;
+    knobs.branch_latency_max = 60;
+    knobs.min_redirects = 50;
+    knobs.min_flushes = 30;
+    knobs.min_walks = 30;
+    knobs.min_vector_stalls = 500;
+    knobs.min_vector_splits = 400;
+    knobs.min_four_sources = 3000;
+    knobs.min_masked_memory = 500;
+    knobs.min_indexed_memory = 400;
+    knobs.min_vector_scalar = 1500;
   endfunction
 endclass
 

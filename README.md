@@ -41,7 +41,7 @@ It is written in SystemVerilog for one core clock of 320 MHz on ASAP7.
 | Cross-domain moves and conversions flagged for the crossing path | built |
 | Move elimination of mv and fmv.d with 2-bit sharer counts and a 16-entry queue per domain | built |
 | Walk recovery for branches renamed without a checkpoint, eight entries per cycle | built |
-| Vector build (third domain, four sources) | not built yet; the vector file list elaborates and lints but is not tested |
+| Vector build (third domain, four sources) | built; every top-level test, `random_vector` and the Spike replays run on it in `make test` (`tbv.*`, `replayv.*`) |
 
 The ports, timing and recovery rules are in [doc/interface.rst](doc/interface.rst).
 The design review and the test that covers each finding are in [doc/design_review.rst](doc/design_review.rst).
@@ -112,7 +112,8 @@ The tightest path runs from the decode group through the FP lookup count and the
 
 | Issue | Reason |
 |---|---|
-| Vector build not tested | `rtl/grt_vector.f` elaborates and lints (`make lint-vector`) but has no tests, four-source steering of vector memory ops is untested, and vector tags are stored with eight bits. |
+| Vector tags stored with eight bits | The vector build keeps its 7-bit tags in 8-bit storage. |
+| No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
 | No layout or formal results | `make pnr` and the SymbiYosys proofs are not built yet, so neither runs in CI. Timing is measured only before placement. |
 | Cover point `c_wakeup_alloc` never hit | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The check is listed in `KNOWN_ISSUES`. |
 | Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
