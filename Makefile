@@ -25,6 +25,7 @@ TB_TESTS := random_int random_mix random_fp random_reset perf_int perf_redirect 
   dir_walk_checkpoint dir_walk_flush dir_walk_empty
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
+FORMAL_SIM_TESTS := random
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
@@ -47,10 +48,10 @@ SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 
 LINT_BUILDS := scalar small checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
-  $(MVELIM_TESTS:%=mvelim.%)
+  $(MVELIM_TESTS:%=mvelim.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
 
-.PHONY: all ci lint lint-vector test elab synth mutants clean
-.PHONY: build-tb build-free build-free_small build-mvelim synth-run
+.PHONY: all ci lint lint-vector test elab synth mutants formal clean
+.PHONY: build-tb build-free build-free_small build-mvelim build-formal_sim synth-run
 
 all: ci
 
@@ -62,6 +63,7 @@ ci:
 	@$(SUBMAKE) CONTINUE=1 elab
 	@$(SUBMAKE) CONTINUE=1 synth
 	@$(SUBMAKE) CONTINUE=1 mutants
+	@$(SUBMAKE) CONTINUE=1 formal
 	@echo
 	@$(SUMMARY)
 
@@ -100,6 +102,9 @@ build-free_small:
 build-mvelim:
 	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
 
+build-formal_sim:
+	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
+
 # Tests
 run_test = $(CHECK) test $(1) --expect '^PASS $(3) seed $(SEED)( |$$)' --timeout $(TEST_TIMEOUT) -- \
   $(2) +test=$(3) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -120,6 +125,9 @@ test-free_small.%: build-free_small
 
 test-mvelim.%: build-mvelim
 	@$(call run_test,mvelim.$*,build/mvelim_tb/grt_mvelim_tb,$*)
+
+test-formal_sim.%: build-formal_sim
+	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
 
 # Elaboration
 elab:
@@ -162,5 +170,20 @@ mutants:
 	@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) $(ROOT)/scripts/grt_mutant_run.sh dv/mutants/mutants.tsv
 	@$(SUMMARY) mutants $(SUMMARY_END)
 
+# Formal proofs of the small configuration, each with a deliberate test bug that must fail it
+FORMAL_PROOFS := tag_state tag_alloc map_recovery
+FORMAL_TIMEOUT ?= 330
+
+formal:
+	@rm -rf build/results/formal
+	@$(SUBMAKE) -j6 -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%)
+	@$(SUMMARY) formal $(SUMMARY_END)
+
+formal-proof.%:
+	@$(CHECK) formal formal.$* --timeout $(FORMAL_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
+
+formal-bug.%:
+	@$(CHECK) formal formal.$*.test_bug --timeout $(FORMAL_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh bug $*
+
 clean:
-	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/mutants
+	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/formal_sim build/elab build/synth build/mutants build/formal

@@ -1,0 +1,882 @@
+// Formal harness of the rename unit
+
+// Check a property every cycle out of reset
+// Yosys takes an immediate assertion, and simulation runs the same expression as concurrent SVA.
+`ifdef FORMAL
+`define GRT_FORMAL_CHECK(label, expr) \
+  always_comb if (rst_ni) label : assert (expr);
+`else
+`define GRT_FORMAL_CHECK(label, expr) \
+  label : assert property (@(posedge clk_i) disable iff (!rst_ni) (expr));
+`endif
+
+module grt_formal_harness
+  import grt_pkg::*;
+  import grt_formal_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input grt_formal_choice_t choice_i
+);
+
+  localparam int unsigned IndexBits = $clog2(ArchRegs);
+  localparam int unsigned PositionBits = $clog2(NumTags);
+  localparam int unsigned QueueBits = $clog2(ElimQueueDepth);
+  localparam int unsigned NumRows = NumTags / NumBanks;
+  localparam int unsigned BankBits = $clog2(NumBanks);
+`ifdef GRT_FORMAL_OFFER_SLOTS
+  localparam int unsigned OfferSlots = `GRT_FORMAL_OFFER_SLOTS;
+`else
+  localparam int unsigned OfferSlots = DecodeWidth;
+`endif
+
+  // Ports of the unit
+  logic                                                    decode_rename_valid_s1;
+  grt_decode_uop_t     [ DecodeWidth-1:0]                  decode_rename_uop_s1;
+  logic                                                    rename_decode_ready_s1;
+  logic                [ DecodeWidth-1:0]                  rename_decode_take_s1;
+  logic                                                    dispatch_rename_ready_s2;
+  logic                                                    rename_dispatch_advance_s2;
+  logic                                                    rename_dispatch_kill_s2;
+  logic                                                    rename_dispatch_valid_s3;
+  grt_rename_uop_t     [ DecodeWidth-1:0]                  rename_dispatch_uop_s3;
+  grt_wakeup_t         [  NumDomains-1:0][WakeupWidth-1:0] exec_rename_wakeup_wb;
+  grt_checkpoint_ref_t [ResolveWidth-1:0]                  branch_rename_resolve_ex;
+  grt_redirect_t                                           branch_rename_redirect_ex;
+  grt_rob_entry_t      [ RetireWidth-1:0]                  rob_rename_retire_rt;
+  logic                                                    rob_rename_flush_rt;
+  grt_rob_entry_t      [   WalkWidth-1:0]                  rob_rename_walk_wk;
+  logic                                                    rob_rename_walk_done_wk;
+  logic                [  NumDomains-1:0]                  rename_status_stall_s2;
+
+  grt_rename u_grt_rename (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .decode_rename_valid_s1    (decode_rename_valid_s1),
+      .decode_rename_uop_s1      (decode_rename_uop_s1),
+      .rename_decode_ready_s1    (rename_decode_ready_s1),
+      .rename_decode_take_s1     (rename_decode_take_s1),
+      .dispatch_rename_ready_s2  (dispatch_rename_ready_s2),
+      .rename_dispatch_advance_s2(rename_dispatch_advance_s2),
+      .rename_dispatch_kill_s2   (rename_dispatch_kill_s2),
+      .rename_dispatch_valid_s3  (rename_dispatch_valid_s3),
+      .rename_dispatch_uop_s3    (rename_dispatch_uop_s3),
+      .exec_rename_wakeup_wb     (exec_rename_wakeup_wb),
+      .branch_rename_resolve_ex  (branch_rename_resolve_ex),
+      .branch_rename_redirect_ex (branch_rename_redirect_ex),
+      .rob_rename_retire_rt      (rob_rename_retire_rt),
+      .rob_rename_flush_rt       (rob_rename_flush_rt),
+      .rob_rename_walk_wk        (rob_rename_walk_wk),
+      .rob_rename_walk_done_wk   (rob_rename_walk_done_wk),
+      .rename_status_stall_s2    (rename_status_stall_s2)
+  );
+
+  // Read one reorder-buffer entry, empty past the end
+  function automatic grt_formal_rob_t rob_at(grt_formal_rob_t [RobDepth-1:0] rob,
+                                             grt_formal_index_t index);
+    rob_at = '0;
+    for (int unsigned e = 0; e < RobDepth; e++) begin
+      if (index == grt_formal_index_t'(e)) begin
+        rob_at = rob[e];
+      end
+    end
+  endfunction
+
+  // Test whether an entry names a tag of a domain as its destination
+  function automatic logic names_tag(grt_dest_out_t dest, int unsigned domain, grt_tag_t tag);
+    return dest.valid && (dest.domain == grt_domain_e'(domain)) && (dest.tag == tag);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Harness state
+
+  // Decoder
+  logic                                               decode_hold_q;
+  grt_decode_uop_t   [ DecodeWidth-1:0]               decode_held_q;
+
+  // Payload shadows of S2 and the output register
+  logic              [ DecodeWidth-1:0]               stage2_slots_q;
+  logic              [ DecodeWidth-1:0]               stage2_branch_q;
+  logic              [ DecodeWidth-1:0]               stage3_branch_q;
+
+  // Reorder buffer, entry 0 oldest
+  // Entries from rob_live_q up to rob_count_q are squashed: they wait for the walk, or for the
+  // flush copy two cycles after a flush.
+  grt_formal_rob_t   [    RobDepth-1:0]               rob_q;
+  grt_formal_rob_t   [    RobDepth-1:0]               rob_d;
+  grt_formal_index_t                                  rob_count_q;
+  grt_formal_index_t                                  rob_count_d;
+  grt_formal_index_t                                  rob_live_q;
+  grt_formal_index_t                                  rob_live_d;
+  logic                                               walking_q;
+  logic                                               walking_d;
+  logic                                               flush_r1_q;
+  logic                                               flush_r2_q;
+
+  // Retired group in its first stage, and the committed maps it is applied to
+  logic              [ RetireWidth-1:0]               retired_valid_r1_q;
+  grt_rob_entry_t    [ RetireWidth-1:0]               retired_r1_q;
+  grt_tag_t          [  NumDomains-1:0][ArchRegs-1:0] committed_q;
+  grt_tag_t          [  NumDomains-1:0][ArchRegs-1:0] committed_d;
+  logic              [  NumDomains-1:0][ NumTags-1:0] awaiting_q;
+  logic              [  NumDomains-1:0][ NumTags-1:0] awaiting_d;
+
+  // Recovery just completed
+  logic                                               settled_q;
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+
+  grt_decode_uop_t   [ DecodeWidth-1:0]               decode_offer;
+  grt_retire_count_t                                  retire_limit;
+  grt_retire_count_t                                  retire_count;
+  logic              [ResolveWidth-1:0]               resolve_ok;
+  logic                                               redirect_ok;
+  grt_formal_rob_t                                    redirect_entry;
+  grt_formal_index_t                                  walk_region;
+  grt_formal_index_t                                  walk_beat;
+  logic                                               recovery;
+  logic                                               event_flush;
+  logic                                               event_restore;
+  logic                                               event_walk;
+  logic                                               beat_applied;
+  grt_formal_index_t                                  presented_count;
+  grt_formal_index_t                                  stage2_count;
+
+  // Shape a fresh decode group
+  // Operands are kept to registers 0 to 7 of the integer and FP domains, and a third integer
+  // source is moved to the FP domain.
+  always_comb begin
+    logic open;
+    open = 1'b1;
+    for (int i = 0; i < DecodeWidth; i++) begin
+      grt_decode_uop_t uop;
+      int unsigned int_sources;
+      uop = choice_i.decode_uop[i];
+      open &= (i == 0) || (uop.valid && i < OfferSlots);
+      uop.valid = open;
+      uop.dest.domain = grt_domain_e'({1'b0, uop.dest.domain[0]});
+      uop.dest.index = grt_reg_t'(uop.dest.index[IndexBits-1:0]);
+      int_sources = 0;
+      for (int k = 0; k < NumSources; k++) begin
+        uop.src[k].domain = grt_domain_e'({1'b0, uop.src[k].domain[0]});
+        uop.src[k].index  = grt_reg_t'(uop.src[k].index[IndexBits-1:0]);
+        int_sources += 32'(uop.src[k].valid && uop.src[k].domain == GRT_DOMAIN_INT);
+      end
+      if (int_sources > 2) begin
+        uop.src[NumSources-1].domain = GRT_DOMAIN_FP;
+      end
+      decode_offer[i] = uop;
+    end
+  end
+
+  // Offer a group, holding it until it is taken or withdrawn
+  assign decode_rename_valid_s1 = decode_hold_q || choice_i.decode_valid;
+  assign decode_rename_uop_s1   = decode_hold_q ? decode_held_q : decode_offer;
+
+  // Retire a prefix of live entries, stopping at an unresolved checkpoint
+  always_comb begin
+    logic blocked;
+    blocked = 1'b0;
+    retire_limit = '0;
+    for (int unsigned k = 0; k < RetireWidth; k++) begin
+      blocked |= (grt_formal_index_t'(k) >= rob_live_q)
+          || (rob_q[k].entry.checkpoint_valid && !rob_q[k].resolved);
+      if (!blocked) begin
+        retire_limit = grt_retire_count_t'(k + 1);
+      end
+    end
+    retire_count = (choice_i.retire_count < retire_limit) ? choice_i.retire_count : retire_limit;
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < RetireWidth; k++) begin
+      rob_rename_retire_rt[k] = '0;
+      if (grt_retire_count_t'(k) < retire_count) begin
+        rob_rename_retire_rt[k] = rob_q[k].entry;
+        rob_rename_retire_rt[k].valid = 1'b1;
+      end
+    end
+  end
+
+  // Flush on the oldest entry that does not retire
+  assign rob_rename_flush_rt = choice_i.flush && (grt_formal_index_t'(retire_count) < rob_live_q);
+
+  // Redirect an unresolved live branch that does not retire in this cycle
+  assign redirect_entry = rob_at(rob_q, choice_i.redirect_index);
+  assign redirect_ok = choice_i.redirect_valid && (choice_i.redirect_index < rob_live_q)
+      && (choice_i.redirect_index >= grt_formal_index_t'(retire_count))
+      && redirect_entry.branch && !redirect_entry.resolved;
+
+  always_comb begin
+    branch_rename_redirect_ex = '0;
+    branch_rename_redirect_ex.valid = redirect_ok;
+    branch_rename_redirect_ex.checkpoint_valid = redirect_entry.entry.checkpoint_valid;
+    branch_rename_redirect_ex.checkpoint = redirect_entry.entry.checkpoint_valid
+        ? redirect_entry.entry.checkpoint : choice_i.redirect_garbage;
+  end
+
+  // Resolve live checkpointed branches correctly, each once
+  always_comb begin
+    for (int unsigned j = 0; j < ResolveWidth; j++) begin
+      grt_formal_rob_t   entry;
+      grt_formal_index_t index;
+      index = choice_i.resolve_index[j];
+      entry = rob_at(rob_q, index);
+      resolve_ok[j] = choice_i.resolve_valid[j] && (index < rob_live_q)
+          && entry.entry.checkpoint_valid && !entry.resolved
+          && !(redirect_ok && index == choice_i.redirect_index);
+      for (int unsigned other = 0; other < j; other++) begin
+        if (resolve_ok[other] && choice_i.resolve_index[other] == index) begin
+          resolve_ok[j] = 1'b0;
+        end
+      end
+      branch_rename_resolve_ex[j].valid = resolve_ok[j];
+      branch_rename_resolve_ex[j].checkpoint = entry.entry.checkpoint;
+    end
+  end
+
+  // Walk squashed entries youngest first
+  assign walk_region = rob_count_q - rob_live_q;
+  assign walk_beat = !walking_q ? '0
+      : (grt_formal_index_t'(choice_i.walk_count) < walk_region)
+          ? grt_formal_index_t'(choice_i.walk_count) : walk_region;
+  assign rob_rename_walk_done_wk = walking_q && (walk_beat == walk_region);
+
+  always_comb begin
+    for (int unsigned i = 0; i < WalkWidth; i++) begin
+      rob_rename_walk_wk[i] = '0;
+      if (grt_formal_index_t'(i) < walk_beat) begin
+        rob_rename_walk_wk[i] = rob_at(rob_q, rob_count_q - grt_formal_index_t'(i + 1)).entry;
+        rob_rename_walk_wk[i].valid = 1'b1;
+      end
+    end
+  end
+
+  // Wake up destinations of live entries that allocated, each once
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned p = 0; p < WakeupWidth; p++) begin
+        grt_formal_rob_t   entry;
+        grt_formal_index_t index;
+        index = choice_i.wakeup_index[d][p];
+        entry = rob_at(rob_q, index);
+        exec_rename_wakeup_wb[d][p].valid = choice_i.wakeup_valid[d][p] && (index < rob_live_q)
+            && entry.entry.dest.valid && (entry.entry.dest.domain == grt_domain_e'(d))
+            && !entry.entry.eliminated;
+        for (int unsigned other = 0; other < p; other++) begin
+          if (choice_i.wakeup_index[d][other] == index) begin
+            exec_rename_wakeup_wb[d][p].valid = 1'b0;
+          end
+        end
+        exec_rename_wakeup_wb[d][p].tag = entry.entry.dest.tag;
+      end
+    end
+  end
+
+  // Let S2 advance only when the buffer has room for it behind the presented group
+  always_comb begin
+    presented_count = '0;
+    stage2_count = '0;
+    for (int unsigned i = 0; i < DecodeWidth; i++) begin
+      presented_count += grt_formal_index_t'(rename_dispatch_uop_s3[i].valid);
+      stage2_count += grt_formal_index_t'(stage2_slots_q[i]);
+    end
+  end
+
+  assign dispatch_rename_ready_s2 = choice_i.dispatch_ready
+      && ((5'(rob_count_q) + 5'(presented_count) + 5'(stage2_count)) <= 5'(RobDepth));
+
+  // ---------------------------------------------------------------------------
+  // Harness updates
+
+  assign recovery = branch_rename_redirect_ex.valid || rob_rename_flush_rt;
+  assign event_flush = rob_rename_flush_rt;
+  assign event_restore = redirect_ok && redirect_entry.entry.checkpoint_valid && !event_flush;
+  assign event_walk = redirect_ok && !redirect_entry.entry.checkpoint_valid && !event_flush;
+  assign beat_applied = walking_q && !event_flush && !event_restore;
+  assign walking_d = event_walk || (beat_applied && !rob_rename_walk_done_wk);
+
+  // Move the reorder buffer: resolve, retire, walk, recover, then append the presented group
+  always_comb begin
+    grt_formal_rob_t [RobDepth-1:0] resolved;
+    grt_formal_index_t appended;
+    logic append_live;
+
+    resolved = rob_q;
+    for (int unsigned e = 0; e < RobDepth; e++) begin
+      for (int unsigned j = 0; j < ResolveWidth; j++) begin
+        if (resolve_ok[j] && choice_i.resolve_index[j] == grt_formal_index_t'(e)) begin
+          resolved[e].resolved = 1'b1;
+        end
+      end
+      if (redirect_ok && choice_i.redirect_index == grt_formal_index_t'(e)) begin
+        resolved[e].resolved = 1'b1;
+      end
+    end
+
+    rob_d = '0;
+    for (int unsigned e = 0; e < RobDepth; e++) begin
+      for (int unsigned n = 0; n <= RetireWidth; n++) begin
+        if (retire_count == grt_retire_count_t'(n) && e + n < RobDepth) begin
+          rob_d[e] = resolved[e+n];
+        end
+      end
+    end
+    rob_count_d = rob_count_q - grt_formal_index_t'(retire_count);
+    rob_live_d  = rob_live_q - grt_formal_index_t'(retire_count);
+
+    if (beat_applied) begin
+      rob_count_d -= walk_beat;
+    end
+    if (event_flush) begin
+      rob_live_d = '0;
+    end else if (event_restore) begin
+      rob_count_d = choice_i.redirect_index + 1'b1 - grt_formal_index_t'(retire_count);
+      rob_live_d  = rob_count_d;
+    end else if (event_walk) begin
+      rob_live_d = choice_i.redirect_index + 1'b1 - grt_formal_index_t'(retire_count);
+    end
+    if (flush_r2_q) begin
+      rob_count_d = '0;
+      rob_live_d  = '0;
+    end
+
+    // Clear entries past the count so that the buffer holds no stale payload
+    for (int unsigned e = 0; e < RobDepth; e++) begin
+      if (grt_formal_index_t'(e) >= rob_count_d) begin
+        rob_d[e] = '0;
+      end
+    end
+
+    // Append the presented slots in slot order
+    // They are squashed at once when the cycle flushes or starts or continues a walk.
+    appended = '0;
+    append_live = !event_flush && !walking_d && !flush_r1_q && !flush_r2_q;
+    if (!event_restore) begin
+      for (int unsigned i = 0; i < DecodeWidth; i++) begin
+        if (rename_dispatch_uop_s3[i].valid) begin
+          for (int unsigned e = 0; e < RobDepth; e++) begin
+            if (rob_count_d + appended == grt_formal_index_t'(e)) begin
+              rob_d[e].entry.valid = 1'b1;
+              rob_d[e].entry.eliminated = rename_dispatch_uop_s3[i].eliminated;
+              rob_d[e].entry.checkpoint_valid = rename_dispatch_uop_s3[i].checkpoint_valid;
+              rob_d[e].entry.checkpoint = rename_dispatch_uop_s3[i].checkpoint;
+              rob_d[e].entry.dest = rename_dispatch_uop_s3[i].dest;
+              rob_d[e].branch = stage3_branch_q[i];
+              rob_d[e].resolved = 1'b0;
+            end
+          end
+          appended += 1'b1;
+        end
+      end
+    end
+    rob_count_d += appended;
+    if (append_live) begin
+      rob_live_d += appended;
+    end
+  end
+
+  // Apply the first retirement stage to the committed maps
+  always_comb begin
+    committed_d = committed_q;
+    awaiting_d  = '0;
+    for (int unsigned k = 0; k < RetireWidth; k++) begin
+      grt_dest_out_t dest;
+      dest = retired_r1_q[k].dest;
+      if (retired_valid_r1_q[k] && dest.valid) begin
+        for (int unsigned d = 0; d < NumDomains; d++) begin
+          if (dest.domain == grt_domain_e'(d)) begin
+            committed_d[d][dest.index[IndexBits-1:0]] = dest.tag;
+            awaiting_d[d][dest.old_tag] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Register the harness state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_hold_q <= 1'b0;
+      stage2_slots_q <= '0;
+      stage2_branch_q <= '0;
+      stage3_branch_q <= '0;
+      rob_q <= '0;
+      rob_count_q <= '0;
+      rob_live_q <= '0;
+      walking_q <= 1'b0;
+      flush_r1_q <= 1'b0;
+      flush_r2_q <= 1'b0;
+      retired_valid_r1_q <= '0;
+      awaiting_q <= '0;
+      settled_q <= 1'b0;
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        for (int unsigned r = 0; r < ArchRegs; r++) begin
+          committed_q[d][r] <= (r < FirstReg[d]) ? '0 : grt_tag_t'(r - FirstReg[d]);
+        end
+      end
+    end else begin
+      decode_hold_q   <= decode_rename_valid_s1 && !rename_decode_ready_s1 && !recovery;
+      stage3_branch_q <= rename_dispatch_advance_s2 ? stage2_branch_q : '0;
+      if (!recovery && rename_decode_take_s1 != '0) begin
+        stage2_slots_q <= rename_decode_take_s1;
+        for (int unsigned i = 0; i < DecodeWidth; i++) begin
+          stage2_branch_q[i] <= rename_decode_take_s1[i]
+              && (decode_rename_uop_s1[i].branch inside {GRT_BRANCH_COND, GRT_BRANCH_JALR});
+        end
+      end else if (rename_dispatch_advance_s2 || recovery) begin
+        stage2_slots_q  <= '0;
+        stage2_branch_q <= '0;
+      end
+      rob_q <= rob_d;
+      rob_count_q <= rob_count_d;
+      rob_live_q <= rob_live_d;
+      walking_q <= walking_d;
+      flush_r1_q <= event_flush;
+      flush_r2_q <= flush_r1_q;
+      for (int unsigned k = 0; k < RetireWidth; k++) begin
+        retired_valid_r1_q[k] <= grt_retire_count_t'(k) < retire_count;
+      end
+      committed_q <= committed_d;
+      awaiting_q <= awaiting_d;
+      settled_q <= event_restore || (beat_applied && rob_rename_walk_done_wk && !event_walk)
+          || flush_r2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    decode_held_q <= decode_rename_uop_s1;
+    for (int unsigned k = 0; k < RetireWidth; k++) begin
+      retired_r1_q[k] <= rob_q[k].entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference counts
+
+  // Count references to each tag: committed registers, and the destinations of every micro-op
+  // that is presented, in the buffer, or in the first retirement stage
+  grt_formal_refs_t [NumDomains-1:0][NumTags-1:0] refs;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        refs[d][t] = '0;
+        for (int unsigned r = FirstReg[d]; r < ArchRegs; r++) begin
+          refs[d][t] += grt_formal_refs_t'(committed_q[d][r] == grt_tag_t'(t));
+        end
+        for (int unsigned e = 0; e < RobDepth; e++) begin
+          refs[d][t] += grt_formal_refs_t'((grt_formal_index_t'(e) < rob_count_q) &&
+                                           names_tag(rob_q[e].entry.dest, d, grt_tag_t'(t)));
+        end
+        for (int unsigned i = 0; i < DecodeWidth; i++) begin
+          refs[d][t] += grt_formal_refs_t'(rename_dispatch_uop_s3[i].valid && names_tag(
+                                           rename_dispatch_uop_s3[i].dest, d, grt_tag_t'(t)));
+        end
+        for (int unsigned k = 0; k < RetireWidth; k++) begin
+          refs[d][t] += grt_formal_refs_t
+              '(retired_valid_r1_q[k] && names_tag(retired_r1_q[k].dest, d, grt_tag_t'(t)));
+        end
+      end
+    end
+  end
+
+
+  // ---------------------------------------------------------------------------
+  // Micro-ops in flight, oldest first: the first retirement stage, the buffer, the presented group
+
+  localparam int unsigned FlightDepth = RetireWidth + RobDepth + DecodeWidth;
+  localparam int unsigned FlightBits = $clog2(FlightDepth + 1);
+
+  typedef logic [FlightBits-1:0] flight_count_t;
+
+  logic           [FlightDepth-1:0] flight_valid;
+  logic           [FlightDepth-1:0] flight_holds;
+  grt_rob_entry_t [FlightDepth-1:0] flight;
+
+  // Mark entries that still hold their checkpoint
+  // A flush releases every checkpoint in its own cycle, so the squashed entries it leaves in the
+  // buffer hold none.
+  always_comb begin
+    for (int unsigned k = 0; k < RetireWidth; k++) begin
+      flight_valid[k] = retired_valid_r1_q[k];
+      flight[k] = retired_r1_q[k];
+      flight_holds[k] = 1'b0;
+    end
+    for (int unsigned e = 0; e < RobDepth; e++) begin
+      flight_valid[RetireWidth+e] = grt_formal_index_t'(e) < rob_count_q;
+      flight[RetireWidth+e] = rob_q[e].entry;
+      flight_holds[RetireWidth+e] = grt_formal_index_t'(e) < rob_count_q
+          && rob_q[e].entry.checkpoint_valid && !rob_q[e].resolved && !flush_r1_q && !flush_r2_q;
+    end
+    for (int unsigned i = 0; i < DecodeWidth; i++) begin
+      flight_valid[RetireWidth+RobDepth+i] = rename_dispatch_uop_s3[i].valid;
+      flight[RetireWidth+RobDepth+i].valid = rename_dispatch_uop_s3[i].valid;
+      flight[RetireWidth+RobDepth+i].eliminated = rename_dispatch_uop_s3[i].eliminated;
+      flight[RetireWidth+RobDepth+i].checkpoint_valid = rename_dispatch_uop_s3[i].checkpoint_valid;
+      flight[RetireWidth+RobDepth+i].checkpoint = rename_dispatch_uop_s3[i].checkpoint;
+      flight[RetireWidth+RobDepth+i].dest = rename_dispatch_uop_s3[i].dest;
+      flight_holds[RetireWidth+RobDepth+i] = rename_dispatch_uop_s3[i].valid
+          && rename_dispatch_uop_s3[i].checkpoint_valid;
+    end
+  end
+
+  // Build the map after each entry, and count allocations and eliminations before it
+  grt_tag_t      [NumDomains-1:0][FlightDepth:0][ArchRegs-1:0] after_map;
+  flight_count_t [NumDomains-1:0][FlightDepth:0]               alloc_before;
+  flight_count_t [NumDomains-1:0][FlightDepth:0]               elim_before;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      after_map[d][0] = committed_q[d];
+      alloc_before[d][0] = '0;
+      elim_before[d][0] = '0;
+      for (int unsigned j = 0; j < FlightDepth; j++) begin
+        logic writes;
+        writes = flight_valid[j] && flight[j].dest.valid
+            && flight[j].dest.domain == grt_domain_e'(d);
+        after_map[d][j+1] = after_map[d][j];
+        if (writes) begin
+          after_map[d][j+1][flight[j].dest.index[IndexBits-1:0]] = flight[j].dest.tag;
+        end
+        alloc_before[d][j+1] = alloc_before[d][j]
+            + flight_count_t'(writes && !flight[j].eliminated);
+        elim_before[d][j+1] = elim_before[d][j] + flight_count_t'(writes && flight[j].eliminated);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State of the unit
+
+  grt_tag_t [NumDomains-1:0][ArchRegs-1:0] unit_speculative;
+  grt_tag_t [NumDomains-1:0][ArchRegs-1:0] unit_committed;
+
+  always_comb begin
+    unit_speculative = '0;
+    unit_committed = '0;
+    unit_speculative[GRT_DOMAIN_INT][ArchRegs-1:1] =
+        u_grt_rename.g_domain[GRT_DOMAIN_INT].g_int.u_grt_imap.u_grt_map_table.speculative_map_q;
+    unit_committed[GRT_DOMAIN_INT][ArchRegs-1:1] =
+        u_grt_rename.g_domain[GRT_DOMAIN_INT].g_int.u_grt_imap.u_grt_map_table.committed_map_q;
+    unit_speculative[GRT_DOMAIN_FP] =
+        u_grt_rename.g_domain[GRT_DOMAIN_FP].g_fp.u_grt_fmap.u_grt_map_table.speculative_map_q;
+    unit_committed[GRT_DOMAIN_FP] =
+        u_grt_rename.g_domain[GRT_DOMAIN_FP].g_fp.u_grt_fmap.u_grt_map_table.committed_map_q;
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_domain
+    grt_tag_t [NumBanks-1:0][NumRows-1:0] free_array;
+    logic [PositionBits:0] free_head;
+    logic [PositionBits:0] free_tail;
+    logic [PositionBits:0] free_span;
+    logic [NumTags-1:0][1:0] shared_count;
+    grt_tag_t [ElimQueueDepth-1:0] queue;
+    logic [QueueBits:0] queue_head;
+    logic [QueueBits:0] queue_tail;
+    grt_formal_refs_t [NumTags-1:0] free_copies;
+    grt_formal_refs_t [NumTags-1:0] sharers;
+    logic [NumTags-1:0] mapped;
+    logic [NumTags-1:0] awaiting;
+
+    assign free_array = u_grt_rename.g_domain[d].u_grt_free.array_q;
+    assign free_head = u_grt_rename.g_domain[d].u_grt_free.head_q;
+    assign free_tail = u_grt_rename.g_domain[d].u_grt_free.tail_q;
+    assign shared_count = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.count_q;
+    assign queue = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.queue_q;
+    assign queue_head = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.head_q;
+    assign queue_tail = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.tail_q;
+
+    // Count the free-list positions from the head up to the tail that hold each tag
+    assign free_span = free_tail - free_head;
+
+    always_comb begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        free_copies[t] = '0;
+        for (int unsigned p = 0; p < NumTags; p++) begin
+          logic [PositionBits-1:0] offset;
+          offset = PositionBits'(p) - free_head[PositionBits-1:0];
+          free_copies[t] += grt_formal_refs_t'(({1'b0, offset} < free_span)
+              && (free_array[p%NumBanks][p/NumBanks] == grt_tag_t'(t)));
+        end
+      end
+    end
+
+    // Add each committed sharer count to the queued eliminations of its tag
+    always_comb begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        sharers[t] = grt_formal_refs_t'(shared_count[t]);
+        for (int unsigned e = 0; e < ElimQueueDepth; e++) begin
+          logic [QueueBits-1:0] offset;
+          offset = QueueBits'(e) - queue_head[QueueBits-1:0];
+          sharers[t] += grt_formal_refs_t'(({1'b0, offset} < (queue_tail - queue_head))
+              && (queue[e] == grt_tag_t'(t)));
+        end
+        mapped[t]   = refs[d][t] != '0;
+        awaiting[t] = awaiting_q[d][t] && !mapped[t];
+      end
+    end
+
+
+`ifdef GRT_FORMAL_LEMMAS
+    // Lemmas that tie the state of the unit to the micro-ops in flight
+    localparam int unsigned FirstIndex = FirstReg[d];
+
+    logic [PositionBits:0] free_committed;
+    logic [PositionBits:0] free_count;
+    logic reload;
+    grt_tag_t [NumBanks-1:0] window;
+    logic [NumCheckpoints-1:0][PositionBits:0] checkpoint_head;
+    logic [NumCheckpoints-1:0][QueueBits:0] checkpoint_tail;
+    grt_tag_t [NumCheckpoints-1:0][ArchRegs-1:FirstIndex] checkpoint_map;
+    logic [RetireWidth-1:0] release_mask;
+    logic [NumTags-1:0] pushed;
+
+    assign free_committed = u_grt_rename.g_domain[d].u_grt_free.committed_q;
+    assign free_count = u_grt_rename.g_domain[d].u_grt_free.count_q;
+    assign reload = u_grt_rename.g_domain[d].u_grt_free.reload_q;
+    assign window = u_grt_rename.g_domain[d].u_grt_free.window_q;
+    assign checkpoint_head = u_grt_rename.g_domain[d].u_grt_free.checkpoint_head_q;
+    assign checkpoint_tail = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.checkpoint_tail_q;
+    assign release_mask = u_grt_rename.u_grt_retire.release_mask_r2[d];
+
+    if (d == GRT_DOMAIN_INT) begin : g_int
+      assign checkpoint_map =
+          u_grt_rename.g_domain[d].g_int.u_grt_imap.u_grt_map_table.checkpoint_map_q;
+    end else begin : g_fp
+      assign checkpoint_map =
+          u_grt_rename.g_domain[d].g_fp.u_grt_fmap.u_grt_map_table.checkpoint_map_q;
+    end
+
+    always_comb begin
+      pushed = '0;
+      for (int unsigned k = 0; k < RetireWidth; k++) begin
+        if (release_mask[k]) begin
+          pushed[u_grt_rename.u_grt_retire.release_tag_r2[k]] = 1'b1;
+        end
+      end
+    end
+
+    // Speculative map is the committed map with every micro-op in flight applied
+    for (genvar r = FirstIndex; r < ArchRegs; r++) begin : g_map
+      `GRT_FORMAL_CHECK(l_speculative, unit_speculative[d][r] == after_map[d][FlightDepth][r])
+    end
+
+    // Free list holds the allocated tags from the committed head up to the head, in order
+    `GRT_FORMAL_CHECK(
+        l_head, free_head == free_committed + (PositionBits + 1)'(alloc_before[d][FlightDepth]))
+    `GRT_FORMAL_CHECK(l_count, free_count == free_tail - free_head)
+    for (genvar b = 0; b < NumBanks; b++) begin : g_window
+      logic [BankBits-1:0] offset;
+      logic [PositionBits-1:0] position;
+      assign offset   = BankBits'(b) - free_head[BankBits-1:0];
+      grt_tag_t stored;
+      assign position = free_head[PositionBits-1:0] + PositionBits'(offset);
+      assign stored = free_array[position[BankBits-1:0]][position[PositionBits-1:BankBits]];
+      `GRT_FORMAL_CHECK(l_window, reload || window[b] == stored)
+    end
+    `GRT_FORMAL_CHECK(l_queue,
+                      queue_tail == queue_head + (QueueBits + 1)'(elim_before[d][FlightDepth]))
+    `GRT_FORMAL_CHECK(l_pushed, pushed == awaiting)
+
+    for (genvar j = 0; j < FlightDepth; j++) begin : g_flight
+      logic writes;
+      logic [PositionBits-1:0] position;
+      logic [QueueBits-1:0] slot;
+      grt_tag_t stored;
+      assign writes = flight_valid[j] && flight[j].dest.valid
+          && flight[j].dest.domain == grt_domain_e'(d);
+      assign position = free_committed[PositionBits-1:0] + PositionBits'(alloc_before[d][j]);
+      assign slot = queue_head[QueueBits-1:0] + QueueBits'(elim_before[d][j]);
+      assign stored = free_array[position[BankBits-1:0]][position[PositionBits-1:BankBits]];
+
+      `GRT_FORMAL_CHECK(l_allocated,
+                        !(writes && !flight[j].eliminated) || stored == flight[j].dest.tag)
+      `GRT_FORMAL_CHECK(l_queued,
+                        !(writes && flight[j].eliminated) || queue[slot] == flight[j].dest.tag)
+      `GRT_FORMAL_CHECK(l_checkpoint_map,
+                        !flight_holds[j]
+            || checkpoint_map[flight[j].checkpoint] == after_map[d][j+1][ArchRegs-1:FirstIndex])
+      `GRT_FORMAL_CHECK(l_checkpoint_head,
+                        !flight_holds[j] || checkpoint_head[flight[j].checkpoint]
+            == free_committed + (PositionBits + 1)'(alloc_before[d][j+1]))
+      `GRT_FORMAL_CHECK(l_checkpoint_tail,
+                        !flight_holds[j] || checkpoint_tail[flight[j].checkpoint]
+            == queue_head + (QueueBits + 1)'(elim_before[d][j+1]))
+    end
+`endif
+
+`ifdef GRT_FORMAL_TAG_STATE
+    // Every tag is free, mapped or awaiting release, and once only
+    for (genvar t = 0; t < NumTags; t++) begin : g_tag
+      grt_formal_refs_t states;
+      assign states = free_copies[t] + grt_formal_refs_t'(mapped[t])
+          + grt_formal_refs_t'(awaiting[t]);
+      `GRT_FORMAL_CHECK(a_tag_state, states == grt_formal_refs_t'(1))
+      `GRT_FORMAL_CHECK(a_tag_sharers, sharers[t] == (mapped[t] ? refs[d][t] - 1'b1 : '0))
+    end
+
+    // The speculative map names mapped tags only
+    for (genvar r = FirstReg[d]; r < ArchRegs; r++) begin : g_speculative
+      `GRT_FORMAL_CHECK(a_speculative_mapped, mapped[unit_speculative[d][r]])
+    end
+`endif
+
+`ifdef GRT_FORMAL_TAG_ALLOC
+    // Allocate only tags that are neither mapped nor awaiting release, and each once
+    for (genvar i = 0; i < DecodeWidth; i++) begin : g_slot
+      logic allocates;
+      grt_tag_t tag;
+      logic repeated;
+
+      assign allocates = rename_dispatch_advance_s2 && u_grt_rename.rename_uop_s2[i].valid
+          && u_grt_rename.rename_uop_s2[i].dest.valid
+          && (u_grt_rename.rename_uop_s2[i].dest.domain == grt_domain_e'(d))
+          && !u_grt_rename.rename_uop_s2[i].eliminated;
+      assign tag = u_grt_rename.rename_uop_s2[i].dest.tag;
+
+      always_comb begin
+        repeated = 1'b0;
+        for (int j = 0; j < i; j++) begin
+          repeated |= u_grt_rename.rename_uop_s2[j].valid
+              && u_grt_rename.rename_uop_s2[j].dest.valid
+              && (u_grt_rename.rename_uop_s2[j].dest.domain == grt_domain_e'(d))
+              && !u_grt_rename.rename_uop_s2[j].eliminated
+              && (u_grt_rename.rename_uop_s2[j].dest.tag == tag);
+        end
+      end
+
+      `GRT_FORMAL_CHECK(a_alloc_not_live,
+                        !allocates || (refs[d][tag] == '0 && !awaiting_q[d][tag] && !repeated))
+    end
+`endif
+
+`ifdef GRT_FORMAL_MAP_RECOVERY
+    // Replay the surviving micro-ops onto the committed map
+    grt_tag_t [ArchRegs-1:0] expected;
+
+    always_comb begin
+      expected = committed_q[d];
+      for (int unsigned k = 0; k < RetireWidth; k++) begin
+        if (retired_valid_r1_q[k] && retired_r1_q[k].dest.valid
+            && retired_r1_q[k].dest.domain == grt_domain_e'(d)) begin
+          expected[retired_r1_q[k].dest.index[IndexBits-1:0]] = retired_r1_q[k].dest.tag;
+        end
+      end
+      for (int unsigned e = 0; e < RobDepth; e++) begin
+        if (grt_formal_index_t'(e) < rob_count_q && rob_q[e].entry.dest.valid
+            && rob_q[e].entry.dest.domain == grt_domain_e'(d)) begin
+          expected[rob_q[e].entry.dest.index[IndexBits-1:0]] = rob_q[e].entry.dest.tag;
+        end
+      end
+      for (int unsigned i = 0; i < DecodeWidth; i++) begin
+        if (rename_dispatch_uop_s3[i].valid && rename_dispatch_uop_s3[i].dest.valid
+            && rename_dispatch_uop_s3[i].dest.domain == grt_domain_e'(d)) begin
+          expected[rename_dispatch_uop_s3[i].dest.index[IndexBits-1:0]] =
+              rename_dispatch_uop_s3[i].dest.tag;
+        end
+      end
+    end
+
+    for (genvar r = FirstReg[d]; r < ArchRegs; r++) begin : g_recovered
+      `GRT_FORMAL_CHECK(a_committed_map, unit_committed[d][r] == committed_q[d][r])
+      `GRT_FORMAL_CHECK(a_recovered_map, !settled_q || unit_speculative[d][r] == expected[r])
+    end
+`endif
+  end
+
+
+`ifdef GRT_FORMAL_LEMMAS
+  // Checkpoints are held by the live branches in flight, and ordered as they are
+  logic [NumCheckpoints-1:0] held;
+
+  always_comb begin
+    held = '0;
+    for (int unsigned j = 0; j < FlightDepth; j++) begin
+      if (flight_holds[j]) begin
+        held[flight[j].checkpoint] = 1'b1;
+      end
+    end
+  end
+
+  `GRT_FORMAL_CHECK(l_held, u_grt_rename.u_grt_recover.checkpoint_valid_q == held)
+  `GRT_FORMAL_CHECK(l_free_checkpoints,
+                    u_grt_rename.recover_steer_free_s1 == grt_checkpoint_count_t'($countones
+                    (~u_grt_rename.u_grt_recover.checkpoint_valid_q)))
+
+  for (genvar j = 0; j < FlightDepth; j++) begin : g_age
+    for (genvar later = j + 1; later < FlightDepth; later++) begin : g_later
+      `GRT_FORMAL_CHECK(l_age,
+                        !(flight_holds[j] && flight_holds[later])
+            || u_grt_rename.u_grt_recover.older[flight[later].checkpoint][flight[j].checkpoint])
+    end
+  end
+
+  // Recovery sequencing matches the harness
+  `GRT_FORMAL_CHECK(l_walking, u_grt_rename.u_grt_recover.walking_q == walking_q)
+  `GRT_FORMAL_CHECK(l_flush_r1, u_grt_rename.u_grt_recover.flush_r1_q == flush_r1_q)
+  `GRT_FORMAL_CHECK(l_flush_r2, u_grt_rename.u_grt_recover.flush_r2_q == flush_r2_q)
+
+  // S2 holds the slots the harness saw taken
+  `GRT_FORMAL_CHECK(l_stage2, u_grt_rename.rename_valid_s2_q == (stage2_slots_q != '0))
+
+  // First retirement stage holds the retired destinations
+  for (genvar k = 0; k < RetireWidth; k++) begin : g_retired
+    `GRT_FORMAL_CHECK(l_retired,
+                      u_grt_rename.u_grt_retire.entry_valid_r1[k]
+          == (retired_valid_r1_q[k] && retired_r1_q[k].dest.valid))
+    `GRT_FORMAL_CHECK(l_retired_entry,
+                      !u_grt_rename.u_grt_retire.entry_valid_r1[k]
+          || (u_grt_rename.u_grt_retire.entry_r1[k].tag == retired_r1_q[k].dest.tag
+              && u_grt_rename.u_grt_retire.entry_r1[k].old_tag == retired_r1_q[k].dest.old_tag
+              && u_grt_rename.u_grt_retire.entry_r1[k].index == retired_r1_q[k].dest.index
+              && u_grt_rename.u_grt_retire.entry_r1[k].eliminated == retired_r1_q[k].eliminated
+              && u_grt_rename.u_grt_retire.entry_r1[k].domain == retired_r1_q[k].dest.domain[0]))
+  end
+`endif
+
+  // Mark a walk of every entry behind a branch at the head of a full buffer
+  logic full_walk_q;
+  logic walk_ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_ended_q <= 1'b0;
+    end else begin
+      walk_ended_q <= beat_applied && rob_rename_walk_done_wk && !event_walk;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_walk_q <= 1'b0;
+    end else if (event_walk) begin
+      full_walk_q <= rob_count_q == grt_formal_index_t'(RobDepth) && retire_count == '0
+          && choice_i.redirect_index == '0 && !walking_q;
+    end
+  end
+
+`ifdef GRT_FORMAL_WALK_COVER
+  c_full_walk :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) walk_ended_q && full_walk_q);
+`endif
+
+`ifdef FORMAL
+  // Hold reset in the first cycle only
+  logic formal_first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    formal_first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (formal_first_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+`endif
+
+endmodule

@@ -55,7 +55,8 @@ Software sees no register of this block, so there is no register header.
 | `dv/tb/` | top-level testbench with behavioral decoder, dispatch and reorder buffer, execution units, branch unit and reference model |
 | `dv/unit/` | unit testbenches of the free list and of move elimination |
 | `dv/mutants/` | table of deliberate test bugs |
-| `doc/` | specification and design review |
+| `dv/formal/` | formal harness, SymbiYosys tasks, proof script and the random simulation of the harness |
+| `doc/` | specification, design review and formal proofs |
 | `syn/` | Yosys scripts for elaboration checks and synthesis |
 | `scripts/` | check runner, summary and mutant scripts |
 
@@ -67,10 +68,10 @@ The test command is
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab`, `make synth` and `make mutants` and ends with a line `N passed, N failed`.
+It runs `make lint`, `make test`, `make elab`, `make synth`, `make mutants` and `make formal` and ends with a line `N passed, N failed`.
 `bash .ci/run` installs what is missing and runs the same command.
 Each target can also be run alone.
-The tools are Verilator 5.052, slang, Yosys with its slang front end, and GNU make with Python 3.
+The tools are Verilator 5.052, slang, Yosys with its slang front end, SymbiYosys with ABC, and GNU make with Python 3.
 
 ## Results
 
@@ -84,6 +85,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
 | Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
 | Flip-flop bits from the Yosys stat report (generic cells, no ABC mapping) | at most 14,000 | 11,874 | `make synth` |
+| Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (about 15 cycles) | bounded to 5, 5 and 6 cycles, which reaches no walk | `make formal` |
 
 Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to generic Yosys cells and runs no timing analysis.
 
@@ -92,7 +94,8 @@ Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to gener
 | Issue | Reason |
 |---|---|
 | Vector build not tested | `rtl/grt_vector.f` elaborates and lints (`make lint-vector`) but has no tests, four-source steering of vector memory ops is untested, and vector tags are stored with eight bits. |
-| No timing, layout, coverage or formal results | ASAP7 synthesis with static timing, `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. The elimination decision and the retirement release are the paths expected to be longest. |
+| No timing, layout or coverage results | ASAP7 synthesis with static timing, `make pnr`, and line and branch coverage are not built yet, so none of them runs in CI. The elimination decision and the retirement release are the paths expected to be longest. |
+| Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 5, 5 and 6 cycles from reset, because the solver time grows steeply past cycle 5. No proof reaches a walk or a recovery after a full window, and no unbounded proof completes. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
 | Spike replay not built | No RISC-V program has been run through the block, so the 5.7 micro-ops per cycle target has been measured on random streams only. |
 | `make ci` takes about 38 minutes on 8 cores | Each of the 30 mutants rebuilds the top-level testbench (about two minutes under load), which puts the run above the half-hour aim. |
