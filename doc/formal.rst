@@ -16,6 +16,8 @@ Run every proof and every deliberate test bug with
 
 The target prints one ``PASS`` or ``FAIL`` line per proof and per deliberate test bug and ends with a count, like the other targets.
 It runs six SymbiYosys jobs in parallel, each limited to ``FORMAL_TIMEOUT`` (330 s).
+Each job takes 2 to 3.5 minutes of processor time (elaboration, conversion to AIG, the check and, for a bug, the replay of its trace), so on eight free cores the target should end in about 4 minutes.
+That has not been measured: on a machine loaded to about 22 runnable processes per 8 cores, the jobs took 7.5 to 9 minutes each and the target passed only with ``make formal FORMAL_TIMEOUT=1500`` (9 minutes wall).
 A proof passes only when SymbiYosys reports ``PASS`` for its full depth.
 A time-out, an error or a counterexample is a failure.
 A deliberate test bug passes only when its proof fails on an assertion of that proof.
@@ -112,20 +114,20 @@ The lemmas of the simulation run (see below) are a start on an inductive invaria
    :header-rows: 1
 
    * - Proof
-     - Depth (cycles from reset)
+     - Depth (cycles, the first in reset)
      - What the depth reaches
    * - ``tag_state``
-     - 5
-     - two groups renamed and the first one presented and placed in the buffer
+     - 4
+     - two groups renamed and the first one presented, so the state after the first allocations and eliminations. No retirement, restore, flush or walk
    * - ``tag_alloc``
-     - 5
-     - the same
+     - 4
+     - the allocations of the first two groups
    * - ``map_recovery``
      - 6
-     - a redirect with a checkpoint of a branch presented in cycle 3, and the check after its restore
+     - a redirect with a checkpoint of a branch of the first group, in the first cycle the buffer holds it, and the check after the restore. No flush copy, walk or committed-map write falls within the depth
 
-These depths do not reach a walk, nor a recovery after a full window.
-Filling the nine entries with eight checkpointed branches and a branch without one, resolving and retiring the eight, refilling behind the branch and walking it takes about 15 cycles, and the solver time grows steeply past cycle 5 (a sixth cycle of ``tag_state`` did not finish in five minutes).
+These depths fall far short of the target in the README, which is a recovery with a walk after a full window.
+Filling the nine entries with eight checkpointed branches and a branch without one, resolving and retiring the eight, refilling behind the branch and walking it takes about 15 cycles, and the solver time grows steeply with depth: the fifth cycle of ``tag_state`` and ``tag_alloc`` did not finish within 8 minutes on a loaded machine.
 The ``walk_cover`` task of ``dv/formal/grt_formal.sby`` covers that scenario with a depth of 18 but is not part of ``make formal``, because it had not reached a trace after 10 minutes.
 
 Random simulation

@@ -9,8 +9,8 @@ tag_state: mode bmc
 tag_alloc: mode bmc
 map_recovery: mode bmc
 walk_cover: mode cover
-tag_state: depth 5
-tag_alloc: depth 5
+tag_state: depth 4
+tag_alloc: depth 4
 map_recovery: depth 6
 walk_cover: depth 18
 

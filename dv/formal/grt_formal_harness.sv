@@ -24,11 +24,6 @@ module grt_formal_harness
   localparam int unsigned QueueBits = $clog2(ElimQueueDepth);
   localparam int unsigned NumRows = NumTags / NumBanks;
   localparam int unsigned BankBits = $clog2(NumBanks);
-`ifdef GRT_FORMAL_OFFER_SLOTS
-  localparam int unsigned OfferSlots = `GRT_FORMAL_OFFER_SLOTS;
-`else
-  localparam int unsigned OfferSlots = DecodeWidth;
-`endif
 
   // Ports of the unit
   logic                                                    decode_rename_valid_s1;
@@ -153,7 +148,7 @@ module grt_formal_harness
       grt_decode_uop_t uop;
       int unsigned int_sources;
       uop = choice_i.decode_uop[i];
-      open &= (i == 0) || (uop.valid && i < OfferSlots);
+      open &= (i == 0) || uop.valid;
       uop.valid = open;
       uop.dest.domain = grt_domain_e'({1'b0, uop.dest.domain[0]});
       uop.dest.index = grt_reg_t'(uop.dest.index[IndexBits-1:0]);
