@@ -16,8 +16,9 @@ Run every proof and every deliberate test bug with
 
 The target prints one ``PASS`` or ``FAIL`` line per proof and per deliberate test bug and ends with a count, like the other targets.
 It runs six SymbiYosys jobs in parallel, each limited to ``FORMAL_TIMEOUT`` (330 s).
-Each job takes 2 to 3.5 minutes of processor time (elaboration, conversion to AIG, the check and, for a bug, the replay of its trace), so on eight free cores the target should end in about 4 minutes.
-That has not been measured: on a machine loaded to about 22 runnable processes per 8 cores, the jobs took 7.5 to 9 minutes each and the target passed only with ``make formal FORMAL_TIMEOUT=1500`` (9 minutes wall).
+Each job takes 2 to 3.5 minutes of processor time (elaboration, conversion to AIG, the check and, for a bug, the replay of its trace).
+On 8 cores shared with other work (load average about 9 at the start) the target took 3.5 minutes.
+On a machine loaded to about 22 runnable processes per 8 cores the jobs took up to 9 minutes, so you must raise ``FORMAL_TIMEOUT`` there, for example ``make formal FORMAL_TIMEOUT=1500``.
 A proof passes only when SymbiYosys reports ``PASS`` for its full depth.
 A time-out, an error or a counterexample is a failure.
 A deliberate test bug passes only when its proof fails on an assertion of that proof.

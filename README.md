@@ -86,7 +86,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
 | Flip-flop bits from the Yosys stat report (generic cells, no ABC mapping) | at most 14,000 | 11,874 | `make synth` |
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (about 15 cycles) | bounded to 4, 4 and 6 cycles, which reaches one restore and no walk | `make formal` |
-| Wall time of `make formal` (three proofs and three deliberate test bugs) | about 6 minutes on 8 cores | 9 minutes on 8 cores loaded by other jobs, with `FORMAL_TIMEOUT=1500`; 2 to 3.5 minutes of processor time per job | `make formal` |
+| Wall time of `make formal` (three proofs and three deliberate test bugs) | about 6 minutes on 8 cores | 3.5 minutes on 8 cores shared with other work (load average about 9) | `make formal` |
 
 Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to generic Yosys cells and runs no timing analysis.
 
@@ -97,7 +97,7 @@ Timing at 320 MHz on ASAP7 has not been measured yet. `make synth` maps to gener
 | Vector build not tested | `rtl/grt_vector.f` elaborates and lints (`make lint-vector`) but has no tests, four-source steering of vector memory ops is untested, and vector tags are stored with eight bits. |
 | No timing, layout or coverage results | ASAP7 synthesis with static timing, `make pnr`, and line and branch coverage are not built yet, so none of them runs in CI. The elimination decision and the retirement release are the paths expected to be longest. |
 | Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. No proof reaches the effect of a retirement, a flush copy, a walk or a recovery after a full window, and no unbounded proof is run. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
-| `make formal` time on a free machine not measured | The proofs were only run on a machine loaded well beyond its 8 cores, where each job exceeded the 330 s `FORMAL_TIMEOUT`. From the processor time per job the target should take about 4 minutes on 8 free cores. |
+| `make formal` needs a longer time-out under heavy load | Each job takes 2 to 3.5 minutes of processor time. With about 22 runnable processes per 8 cores the jobs took up to 9 minutes and exceeded the 330 s `FORMAL_TIMEOUT`, so the target then passes only with `FORMAL_TIMEOUT=1500`. |
 | Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
 | Spike replay not built | No RISC-V program has been run through the block, so the 5.7 micro-ops per cycle target has been measured on random streams only. |
 | `make ci` takes about 38 minutes on 8 cores | Each of the 30 mutants rebuilds the top-level testbench (about two minutes under load), which puts the run above the half-hour aim. |
