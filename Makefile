@@ -26,6 +26,7 @@ TB_TESTS := random_int random_mix random_fp random_reset perf_int perf_redirect 
   dir_walk_checkpoint dir_walk_flush dir_walk_empty
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
+FORMAL_SIM_TESTS := random
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
@@ -51,13 +52,13 @@ SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 
 LINT_BUILDS := scalar small checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
-  $(MVELIM_TESTS:%=mvelim.%)
+  $(MVELIM_TESTS:%=mvelim.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
 
-.PHONY: all ci lint lint-vector test elab synth mutants coverage clean
-.PHONY: build-tb build-free build-free_small build-mvelim synth-run sta sta-check sta-run
+.PHONY: all ci lint lint-vector test elab synth mutants coverage formal clean
+.PHONY: build-tb build-free build-free_small build-mvelim build-formal_sim synth-run sta sta-check sta-run
 
 all: ci
 
@@ -69,6 +70,7 @@ ci:
 	@$(SUBMAKE) CONTINUE=1 elab
 	@$(SUBMAKE) CONTINUE=1 synth
 	@$(SUBMAKE) CONTINUE=1 mutants
+	@$(SUBMAKE) CONTINUE=1 formal
 	@echo
 	@$(SUMMARY)
 
@@ -117,6 +119,9 @@ build-free_small:
 
 build-mvelim:
 	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
+
+build-formal_sim:
+	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
 
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
@@ -172,6 +177,9 @@ REPLAY_INT_RUNS = $(CASES_INT:%=test-replay_perf.%)
 test-replay_perf.int: $$(REPLAY_INT_RUNS)
 	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log)
 	@sed 's/^/       /' build/logs/replay_perf.int.log
+
+test-formal_sim.%: build-formal_sim
+	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
 
 # Elaboration
 elab:
@@ -312,7 +320,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage
+	rm -rf build/logs build/results build/tb build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -399,3 +407,18 @@ coverage-report.%:
 	awk '$$1 == "cover" { print $$2, $$3 }' $$report | while read -r name count; do \
 	  $(CHECK) coverage coverage.$*.cover.$$name -- sh -c 'echo "$$1 hit $$2 times"; [ "$$2" -gt 0 ]' sh $$name $$count; \
 	done
+
+# Formal proofs of the small configuration, each with a deliberate test bug that must fail it
+FORMAL_PROOFS := tag_state tag_alloc map_recovery
+FORMAL_TIMEOUT ?= 330
+
+formal:
+	@rm -rf build/results/formal
+	@$(SUBMAKE) -j6 -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%)
+	@$(SUMMARY) formal $(SUMMARY_END)
+
+formal-proof.%:
+	@$(CHECK) formal formal.$* --timeout $(FORMAL_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
+
+formal-bug.%:
+	@$(CHECK) formal formal.$*.test_bug --timeout $(FORMAL_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh bug $*
