@@ -63,14 +63,15 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 all: ci
 
 # Run every check and count the results
+# Synthesis runs beside the other checks, because it keeps one or two cores busy for most of its time.
+# Its report is printed once it ends.
 ci:
 	@rm -rf build/results
-	@$(SUBMAKE) CONTINUE=1 lint
-	@$(SUBMAKE) CONTINUE=1 test
-	@$(SUBMAKE) CONTINUE=1 elab
-	@$(SUBMAKE) CONTINUE=1 synth
-	@$(SUBMAKE) CONTINUE=1 mutants
-	@$(SUBMAKE) CONTINUE=1 formal
+	@mkdir -p build/logs
+	@echo "synthesis runs in the background, its log is build/logs/ci.synth.log"
+	@$(SUBMAKE) CONTINUE=1 synth > build/logs/ci.synth.log 2>&1 & synth=$$!; \
+	for target in lint test elab coverage formal mutants; do $(SUBMAKE) CONTINUE=1 $$target; done; \
+	echo "waiting for synthesis"; wait $$synth; cat build/logs/ci.synth.log
 	@echo
 	@$(SUMMARY)
 

@@ -69,7 +69,7 @@ The test command is
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab`, `make synth` and `make mutants` and ends with a line `N passed, N failed`.
+It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn, with `make synth` in the background beside them, and ends with a line `N passed, N failed`.
 `make synth` synthesizes the scalar build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on the netlist.
 `make sta` repeats only the timing check on the last netlist.
 `bash .ci/run` installs what is missing and runs the same command.
