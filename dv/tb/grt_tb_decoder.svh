@@ -63,6 +63,11 @@ class grt_tb_decoder;
         uop.mispredict = 1'b1;
         wrong_path = 1'b1;
       end
+
+      // Mark a wrong-path mispredict, whose redirect leaves the decoder on the wrong path
+      if (uop.wrong_path && knobs.wrong_mispredict_rate != 0 && grt_tb_needs_checkpoint(uop.inst.decode) &&
+          rng.chance(knobs.wrong_mispredict_rate))
+        uop.mispredict = 1'b1;
       group.push_back(uop);
     end
 

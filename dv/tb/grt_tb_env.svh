@@ -40,6 +40,11 @@ class grt_tb_env;
   int walked;
   int walked_eliminated;
   int walked_checkpoints;
+  int wrong_redirects[2];
+  int walk_first_recoveries;
+  int walk_final_recoveries;
+  int walked_uncheckpointed;
+  int walked_redirected[2];
   int eliminated[2];
   int count_fallbacks[2];
   int queue_fallbacks[2];
@@ -161,6 +166,7 @@ class grt_tb_env;
     measure_resume();
 
     // Apply this cycle's events
+    count_walk_beat();
     exec.apply(cycle);
     dispatch.retire(cycle);
     dispatch.update(ports, recovery);
@@ -185,7 +191,10 @@ class grt_tb_env;
     flushes++;
     grt_tb_log::trace("flush");
     if (ports.redirect.valid) flush_with_redirect++;
-    if (dispatch.walking) walk_flushes++;
+    if (dispatch.walking) begin
+      walk_flushes++;
+      count_walk_recovery();
+    end
     dispatch.end_walk();
     dispatch.squash_younger(-1, squashed);
     exec.squash();
@@ -205,6 +214,8 @@ class grt_tb_env;
     grt_tb_log::trace($sformatf("redirect %s checkpoint %b/%0d", branch.describe(), branch.renamed.checkpoint_valid,
                                 branch.renamed.checkpoint));
     if (dispatch.retiring.size() == RetireWidth && decoder.offered) wide_retire_redirects++;
+    if (branch.wrong_path) wrong_redirects[int'(branch.renamed.checkpoint_valid)]++;
+    if (dispatch.walking) count_walk_recovery();
     branch.resolved = 1'b1;
     dispatch.squash_younger(branch.uid, squashed);
     exec.squash();
@@ -221,6 +232,22 @@ class grt_tb_env;
       dispatch.start_walk(squashed, cycle);
       recovery_cycle = -1;
     end
+  endfunction
+
+  // Count walked branches without a checkpoint, and walked branches whose own redirect came earlier
+  function void count_walk_beat();
+    foreach (dispatch.walk_beat[i]) begin
+      if (!grt_tb_needs_checkpoint(dispatch.walk_beat[i].inst.decode)) continue;
+      if (!dispatch.walk_beat[i].renamed.checkpoint_valid) walked_uncheckpointed++;
+      if (dispatch.walk_beat[i].mispredict && dispatch.walk_beat[i].resolved)
+        walked_redirected[int'(dispatch.walk_beat[i].renamed.checkpoint_valid)]++;
+    end
+  endfunction
+
+  // Count recoveries during a walk that meet its first or its final beat
+  function void count_walk_recovery();
+    if (cycle == dispatch.walk_from) walk_first_recoveries++;
+    if (dispatch.walk_done) walk_final_recoveries++;
   endfunction
 
   function void finish_walk();
@@ -260,6 +287,10 @@ class grt_tb_env;
                                checkpointless, walks, nested_walks, empty_walks, walk_restores, walk_flushes));
     grt_tb_log::info($sformatf("walked %0d entries in %0d beats, %0d eliminated moves and %0d checkpoints among them",
                                walked, walk_beats, walked_eliminated, walked_checkpoints));
+    grt_tb_log::info($sformatf("wrong-path redirects %0d without and %0d with a checkpoint, recoveries during a walk with its first beat %0d, with its final beat %0d",
+                               wrong_redirects[0], wrong_redirects[1], walk_first_recoveries, walk_final_recoveries));
+    grt_tb_log::info($sformatf("walked branches without a checkpoint %0d, walked branches that had redirected %0d without and %0d with a checkpoint",
+                               walked_uncheckpointed, walked_redirected[0], walked_redirected[1]));
     grt_tb_log::info($sformatf("eliminated %0d/%0d, fallbacks on the count %0d/%0d and on the queue %0d/%0d, shared releases %0d/%0d (integer/floating point)",
                                eliminated[0], eliminated[1], count_fallbacks[0], count_fallbacks[1],
                                queue_fallbacks[0], queue_fallbacks[1], shared_releases[0], shared_releases[1]));
@@ -275,6 +306,18 @@ class grt_tb_env;
     if (resets < knobs.min_resets) grt_tb_log::error($sformatf("only %0d resets", resets));
     if (walks < knobs.min_walks) grt_tb_log::error($sformatf("only %0d walks", walks));
     if (walk_flushes < knobs.min_walk_flushes) grt_tb_log::error($sformatf("only %0d walks ended by a flush", walk_flushes));
+    if (wrong_redirects[0] + wrong_redirects[1] < knobs.min_wrong_redirects)
+      grt_tb_log::error($sformatf("only %0d wrong-path redirects", wrong_redirects[0] + wrong_redirects[1]));
+    if (nested_walks < knobs.min_nested_walks)
+      grt_tb_log::error($sformatf("only %0d walks carried on by an older branch", nested_walks));
+    if (walk_restores < knobs.min_walk_restores)
+      grt_tb_log::error($sformatf("only %0d walks ended by a restore", walk_restores));
+    if (walked_uncheckpointed < knobs.min_walked_uncheckpointed)
+      grt_tb_log::error($sformatf("only %0d walked branches without a checkpoint", walked_uncheckpointed));
+    if (walked_redirected[0] < knobs.min_walked_redirected)
+      grt_tb_log::error($sformatf("only %0d walked branches without a checkpoint that had redirected", walked_redirected[0]));
+    if (walked_redirected[1] < knobs.min_walked_restored)
+      grt_tb_log::error($sformatf("only %0d walked branches with a checkpoint that had redirected", walked_redirected[1]));
     if (eliminated[0] + eliminated[1] < knobs.min_eliminated)
       grt_tb_log::error($sformatf("only %0d eliminated moves", eliminated[0] + eliminated[1]));
     if (count_fallbacks[0] + count_fallbacks[1] < knobs.min_count_fallbacks)

@@ -156,6 +156,8 @@ class grt_tb_exec;
     end
     uop.result = uop.inst.compute(values);
     if (uop.inst.latency != 0) latency = uop.inst.latency;
+    else if (uop.mispredict && !uop.wrong_path && knobs.mispredict_latency_max != 0)
+      latency = rng.range(knobs.mispredict_latency_min, knobs.mispredict_latency_max);
     else if (uop.renamed.checkpoint_valid && !uop.mispredict && knobs.branch_latency_max != 0)
       latency = rng.range(knobs.branch_latency_min, knobs.branch_latency_max);
     else latency = rng.range(knobs.latency_min, knobs.latency_max);

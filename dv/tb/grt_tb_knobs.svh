@@ -13,6 +13,9 @@ class grt_tb_knobs;
   bit junk_invalid_slots = 1'b1;
   int mispredict_rate = 40;
 
+  // Wrong-path conditional branches and jalr marked mispredicted, per thousand
+  int wrong_mispredict_rate = 0;
+
   // Stream mix, indexed by grt_tb_kind_e
   int mix_weight[$] = '{40, 12, 8, 0, 0, 0, 0, 0, 4, 15, 2, 2};
   int int_source_weight[$] = '{1, 5, 4};
@@ -45,6 +48,10 @@ class grt_tb_knobs;
   int branch_latency_min = 0;
   int branch_latency_max = 0;
 
+  // Correct-path mispredicts take this long, 0 for the normal latency
+  int mispredict_latency_min = 0;
+  int mispredict_latency_max = 0;
+
   // Walk beats of the reorder buffer
   int walk_beat_min = 1;
   int walk_beat_max = WalkWidth;
@@ -67,6 +74,12 @@ class grt_tb_knobs;
   int min_resets = 0;
   int min_walks = 0;
   int min_walk_flushes = 0;
+  int min_wrong_redirects = 0;
+  int min_nested_walks = 0;
+  int min_walk_restores = 0;
+  int min_walked_uncheckpointed = 0;
+  int min_walked_redirected = 0;
+  int min_walked_restored = 0;
   int min_eliminated = 0;
   int min_count_fallbacks = 0;
   int min_queue_fallbacks = 0;

@@ -22,8 +22,12 @@ class grt_tb_random_int extends grt_tb_test;
   virtual function void configure(grt_tb_knobs knobs);
     knobs.seed = 1;
     knobs.cycles = 20000;
+    knobs.wrong_mispredict_rate = 150;
     knobs.min_redirects = 20;
     knobs.min_flushes = 20;
+    knobs.min_wrong_redirects = 80;
+    knobs.min_nested_walks = 20;
+    knobs.min_walk_restores = 10;
   endfunction
 endclass
 
@@ -33,9 +37,13 @@ class grt_tb_random_mix extends grt_tb_test;
     knobs.cycles = 20000;
     knobs.mix_weight = '{25, 8, 5, 5, 3, 8, 6, 8, 6, 12, 2, 2};
     knobs.fma_burst_rate = 15;
+    knobs.wrong_mispredict_rate = 150;
     knobs.min_redirects = 20;
     knobs.min_flushes = 20;
     knobs.min_splits = 50;
+    knobs.min_wrong_redirects = 40;
+    knobs.min_nested_walks = 4;
+    knobs.min_walk_restores = 6;
   endfunction
 endclass
 
@@ -49,9 +57,11 @@ class grt_tb_random_fp extends grt_tb_test;
     knobs.latency_max = 20;
     knobs.retire_max = 4;
     knobs.retire_idle_rate = 300;
+    knobs.wrong_mispredict_rate = 200;
     knobs.min_redirects = 5;
     knobs.min_flushes = 5;
     knobs.min_fp_stalls = 200;
+    knobs.min_wrong_redirects = 4;
   endfunction
 endclass
 
@@ -64,9 +74,13 @@ class grt_tb_random_reset extends grt_tb_test;
     knobs.reset_interval = 1200;
     knobs.reset_cycles_max = 5;
     knobs.reset_garbage = 1'b1;
+    knobs.wrong_mispredict_rate = 150;
     knobs.min_resets = 10;
     knobs.min_redirects = 10;
     knobs.min_flushes = 10;
+    knobs.min_wrong_redirects = 48;
+    knobs.min_nested_walks = 4;
+    knobs.min_walk_restores = 8;
   endfunction
 endclass
 
@@ -79,6 +93,7 @@ class grt_tb_random_moves extends grt_tb_test;
     knobs.move_chain_rate = 350;
     knobs.move_shared_rate = 250;
     knobs.mispredict_rate = 60;
+    knobs.wrong_mispredict_rate = 200;
     knobs.exception_rate = 3;
     knobs.dispatch_ready_rate = 750;
     knobs.retire_max = 6;
@@ -93,6 +108,9 @@ class grt_tb_random_moves extends grt_tb_test;
     knobs.min_count_fallbacks = 600;
     knobs.min_queue_fallbacks = 600;
     knobs.min_shared_releases = 2000;
+    knobs.min_wrong_redirects = 70;
+    knobs.min_nested_walks = 10;
+    knobs.min_walk_restores = 7;
   endfunction
 endclass
 
@@ -104,6 +122,7 @@ class grt_tb_random_walk extends grt_tb_test;
     knobs.move_chain_rate = 200;
     knobs.move_shared_rate = 100;
     knobs.mispredict_rate = 80;
+    knobs.wrong_mispredict_rate = 200;
     knobs.exception_rate = 8;
     knobs.branch_latency_min = 40;
     knobs.branch_latency_max = 150;
@@ -113,6 +132,10 @@ class grt_tb_random_walk extends grt_tb_test;
     knobs.min_walk_flushes = 5;
     knobs.min_flushes = 20;
     knobs.min_eliminated = 1000;
+    knobs.min_wrong_redirects = 100;
+    knobs.min_nested_walks = 38;
+    knobs.min_walk_restores = 9;
+    knobs.min_walked_redirected = 50;
   endfunction
 
   // Most mispredicts must walk
@@ -124,6 +147,37 @@ class grt_tb_random_walk extends grt_tb_test;
     if (env.walked_eliminated == 0 || env.walked_checkpoints == 0)
       grt_tb_log::error($sformatf("walked %0d eliminated moves and %0d checkpoints", env.walked_eliminated,
                                   env.walked_checkpoints));
+  endfunction
+endclass
+
+// Wrong-path mispredicts resolve ahead of a slow correct-path one and are recovered inside each other
+class grt_tb_random_nested extends grt_tb_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 9;
+    knobs.cycles = 20000;
+    knobs.mix_weight = '{30, 8, 5, 4, 2, 8, 3, 4, 10, 15, 2, 3};
+    knobs.move_chain_rate = 200;
+    knobs.move_shared_rate = 100;
+    knobs.mispredict_rate = 80;
+    knobs.wrong_mispredict_rate = 300;
+    knobs.mispredict_latency_min = 20;
+    knobs.mispredict_latency_max = 60;
+    knobs.exception_rate = 12;
+    knobs.branch_latency_min = 20;
+    knobs.branch_latency_max = 80;
+    knobs.walk_beat_max = 4;
+    knobs.walk_idle_rate = 300;
+    knobs.min_redirects = 350;
+    knobs.min_flushes = 50;
+    knobs.min_walks = 200;
+    knobs.min_eliminated = 1000;
+    knobs.min_wrong_redirects = 250;
+    knobs.min_nested_walks = 70;
+    knobs.min_walk_restores = 30;
+    knobs.min_walk_flushes = 25;
+    knobs.min_walked_uncheckpointed = 1000;
+    knobs.min_walked_redirected = 80;
+    knobs.min_walked_restored = 8;
   endfunction
 endclass
 
@@ -202,6 +256,7 @@ function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit 
   grt_tb_random_reset random_reset;
   grt_tb_random_moves random_moves;
   grt_tb_random_walk random_walk;
+  grt_tb_random_nested random_nested;
   grt_tb_perf_int perf_int;
   grt_tb_perf_redirect perf_redirect;
   grt_tb_test test;
@@ -231,6 +286,10 @@ function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit 
     "random_walk": begin
       random_walk = new();
       test = random_walk;
+    end
+    "random_nested": begin
+      random_nested = new();
+      test = random_nested;
     end
     "perf_int": begin
       perf_int = new();
