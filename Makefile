@@ -4,7 +4,8 @@ ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 NPROC := $(shell nproc)
 JOBS ?= $(NPROC)
 MUTANT_JOBS ?= $(JOBS)
-SEED ?= 1
+# Empty runs every test on its own fixed seed
+SEED ?=
 TEST_TIMEOUT ?= 600
 MUTANT_TIMEOUT ?= 300
 FF_LIMIT := 14000
@@ -126,8 +127,8 @@ build-formal_sim:
 
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
-  $(CHECK) test $(1) --expect '^PASS $(3) seed $(SEED)( |$$)' --timeout $(TEST_TIMEOUT) -- \
-  $(2) +test=$(3) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+  $(CHECK) test $(1) --expect '^PASS $(3) seed $(or $(SEED),[0-9]+)( |$$)' --timeout $(TEST_TIMEOUT) -- \
+  $(2) +test=$(3) $(if $(SEED),+seed=$(SEED)) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) \
   +verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat
 
 test:

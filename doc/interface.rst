@@ -161,7 +161,7 @@ Ports
    * - ``branch_rename_redirect_ex``
      - in
      - ``grt_redirect_t``
-     - the oldest mispredicted branch
+     - the oldest branch known to be mispredicted
    * - ``rob_rename_retire_rt``
      - in
      - ``grt_rob_entry_t [8]``
@@ -312,7 +312,8 @@ The first correct-path group can therefore be taken one cycle after a redirect w
 A group presented to dispatch in cycle *r* is younger than the redirecting branch or the excepting micro-op and must be squashed by its receiver.
 
 The branch unit must resolve every branch that holds a checkpoint, correctly or by a redirect, before the branch retires.
-A redirect is always for the oldest mispredicted branch in the window.
+A redirect is always for the oldest branch known to be mispredicted among the live micro-ops when it is sent.
+An older branch can redirect later, also during a walk started by a younger one.
 After cycle *r* of a redirect or flush, the branch unit sends no resolution or redirect for a squashed micro-op, and execution sends no wakeup for a squashed micro-op.
 The reorder buffer presents no retirement between a flush and the retirement of a micro-op renamed after it.
 

@@ -121,7 +121,6 @@ The tightest path runs from the decode group through the FP lookup count and the
 | Cover point `c_wakeup_alloc` never hit | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The check is listed in `KNOWN_ISSUES`. |
 | Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. No proof reaches the effect of a retirement, a flush copy, a walk or a recovery after a full window, and no unbounded proof is run. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job takes 2 to 3.5 minutes of processor time. With about 22 runnable processes per 8 cores the jobs took up to 9 minutes and exceeded the 330 s `FORMAL_TIMEOUT`, so the target then passes only with `FORMAL_TIMEOUT=1500`. |
-| Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | `make ci` not timed since `make mutants` reuses its builds | The last full run took about 38 minutes on 8 cores, most of it in `make mutants`. `make synth` now runs the flow's synthesis and static timing, which took 14.5 minutes under load in place of about 3. `make mutants` now takes about 3,250 CPU seconds including its reference build, against about 6,000 before. Spread over 8 free cores that is about 7 minutes, but it was measured on a shared machine only. The rows whose fault changes a class header (7, 17, 23, 25, 28 and 29) recompile their whole testbench and take most of that time. |
 | Steering depth in the vector build | An estimate without placement puts the vector build's S1 steering at about 2.1 ns before the map read, which leaves little of the 3.125 ns cycle for the decoder's input delay. |
