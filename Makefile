@@ -4,7 +4,8 @@ ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 NPROC := $(shell nproc)
 JOBS ?= $(NPROC)
 MUTANT_JOBS ?= $(JOBS)
-SEED ?= 1
+# Empty runs every test on its own fixed seed
+SEED ?=
 TEST_TIMEOUT ?= 600
 MUTANT_TIMEOUT ?= 300
 FF_LIMIT := 14000
@@ -23,11 +24,12 @@ TB_TESTS := random_int random_mix random_fp random_reset perf_int perf_redirect 
   dir_checkpoint_reuse dir_branch_dense dir_split_payload \
   random_moves random_walk perf_walk dir_elim_saturate dir_elim_queue_full dir_move_forms \
   dir_elim_consumer dir_shared_root dir_elim_retire_release dir_walk_full dir_walk_nested \
-  dir_walk_checkpoint dir_walk_flush dir_walk_empty
+  dir_walk_checkpoint dir_walk_flush dir_walk_empty random_nested
 # Tests of the vector build, every scalar test and the vector-heavy stream
 TBV_TESTS := $(TB_TESTS) random_vector
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
+FORMAL_SIM_TESTS := random
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
@@ -54,7 +56,7 @@ SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 
 LINT_BUILDS := scalar small checkers vector
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
-  $(MVELIM_TESTS:%=mvelim.%)
+  $(MVELIM_TESTS:%=mvelim.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
@@ -62,19 +64,21 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
-.PHONY: all ci lint lint-vector test elab synth mutants coverage clean
-.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim synth-run sta sta-check sta-run
+.PHONY: all ci lint lint-vector test elab synth mutants coverage formal clean
+.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-formal_sim synth-run sta sta-check sta-run
 
 all: ci
 
 # Run every check and count the results
+# Synthesis runs beside the other checks, because it keeps one or two cores busy for most of its time.
+# Its report is printed once it ends.
 ci:
 	@rm -rf build/results
-	@$(SUBMAKE) CONTINUE=1 lint
-	@$(SUBMAKE) CONTINUE=1 test
-	@$(SUBMAKE) CONTINUE=1 elab
-	@$(SUBMAKE) CONTINUE=1 synth
-	@$(SUBMAKE) CONTINUE=1 mutants
+	@mkdir -p build/logs
+	@echo "synthesis runs in the background, its log is build/logs/ci.synth.log"
+	@$(SUBMAKE) CONTINUE=1 synth > build/logs/ci.synth.log 2>&1 & synth=$$!; \
+	for target in lint test elab coverage formal mutants; do $(SUBMAKE) CONTINUE=1 $$target; done; \
+	echo "waiting for synthesis"; wait $$synth; cat build/logs/ci.synth.log
 	@echo
 	@$(SUMMARY)
 
@@ -129,10 +133,13 @@ build-free_small:
 build-mvelim:
 	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
 
+build-formal_sim:
+	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
+
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
-  $(CHECK) test $(1) --expect '^PASS $(3) seed $(SEED)( |$$)' --timeout $(TEST_TIMEOUT) -- \
-  $(2) +test=$(3) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+  $(CHECK) test $(1) --expect '^PASS $(3) seed $(or $(SEED),[0-9]+)( |$$)' --timeout $(TEST_TIMEOUT) -- \
+  $(2) +test=$(3) $(if $(SEED),+seed=$(SEED)) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) \
   +verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat
 
 test:
@@ -192,6 +199,9 @@ REPLAY_INT_RUNS = $(CASES_INT:%=test-replay_perf.%)
 test-replay_perf.int: $$(REPLAY_INT_RUNS)
 	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log)
 	@sed 's/^/       /' build/logs/replay_perf.int.log
+
+test-formal_sim.%: build-formal_sim
+	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
 
 # Elaboration
 elab:
@@ -332,7 +342,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage
+	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -420,3 +430,18 @@ coverage-report.%:
 	awk '$$1 == "cover" { print $$2, $$3 }' $$report | while read -r name count; do \
 	  $(CHECK) coverage coverage.$*.cover.$$name -- sh -c 'echo "$$1 hit $$2 times"; [ "$$2" -gt 0 ]' sh $$name $$count; \
 	done
+
+# Formal proofs of the small configuration, each with a deliberate test bug that must fail it
+FORMAL_PROOFS := tag_state tag_alloc map_recovery
+FORMAL_TIMEOUT ?= 330
+
+formal:
+	@rm -rf build/results/formal
+	@$(SUBMAKE) -j6 -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%)
+	@$(SUMMARY) formal $(SUMMARY_END)
+
+formal-proof.%:
+	@$(CHECK) formal formal.$* --timeout $(FORMAL_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
+
+formal-bug.%:
+	@$(CHECK) formal formal.$*.test_bug --timeout $(FORMAL_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh bug $*
