@@ -373,6 +373,7 @@ function automatic grt_tb_env grt_tb_create(string name, int unsigned seed, bit 
     "random_vector": begin
       random_vector = new();
       test = random_vector;
+    end
     "random_nested": begin
       random_nested = new();
       test = random_nested;
