@@ -31,11 +31,15 @@ module grt_free
   localparam int unsigned BankBits = $clog2(NumBanks);
   localparam int unsigned CountBits = $clog2(NumPhys + 1);
   localparam int unsigned StepBits = BankBits + 1;
+  localparam int unsigned StoreBits = $clog2(NumPhys);
 
   typedef logic [RowBits-1:0] row_t;
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [CountBits-1:0] count_t;
   typedef logic [StepBits-1:0] step_t;
+
+  // Tags are stored in as few bits as the domain needs and widened at the pop
+  typedef logic [StoreBits-1:0] store_tag_t;
 
   // Position {row, bank} with a lap bit
   typedef struct packed {
@@ -108,17 +112,17 @@ module grt_free
 
   // Give the tag a position holds after reset
   // Free tags come first in ascending order, followed by the mapped tags.
-  function automatic grt_tag_t reset_tag(int unsigned position);
+  function automatic store_tag_t reset_tag(int unsigned position);
     if (position + NumMapped < NumPhys) begin
-      return grt_tag_t'(position + NumMapped);
+      return store_tag_t'(position + NumMapped);
     end
-    return grt_tag_t'(position + NumMapped - NumPhys);
+    return store_tag_t'(position + NumMapped - NumPhys);
   endfunction
 
   // List state
-  grt_tag_t [NumBanks-1:0][NumRows-1:0] array_q;
-  grt_tag_t [NumBanks-1:0] window_q;
-  grt_tag_t [NumBanks-1:0] window_d;
+  store_tag_t [NumBanks-1:0][NumRows-1:0] array_q;
+  store_tag_t [NumBanks-1:0] window_q;
+  store_tag_t [NumBanks-1:0] window_d;
   logic [NumBanks-1:0] window_load;
   logic reload_q;
   pointer_t head_q;
@@ -172,7 +176,7 @@ module grt_free
 
     // Select the tag for this slot
     assign select = head_q.bank + bank_t'(alloc_before[slot]);
-    assign free_rename_tag_s2[slot] = window_q[select];
+    assign free_rename_tag_s2[slot] = grt_tag_t'(window_q[select]);
   end
 
   assign alloc_count = grt_group_count_t'($countones(rename_free_alloc_s2));
@@ -283,18 +287,18 @@ module grt_free
 
   // Pop, push and refill each bank
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    bank_t    pop_offset;
-    bank_t    push_offset;
-    logic     popped;
-    logic     pushed;
-    row_t     window_row;
-    row_t     refill_row;
-    row_t     read_row;
-    row_t     push_row;
-    grt_tag_t read_tag;
-    grt_tag_t push_tag;
-    logic     push_hits_window;
-    logic     push_hits_refill;
+    bank_t      pop_offset;
+    bank_t      push_offset;
+    logic       popped;
+    logic       pushed;
+    row_t       window_row;
+    row_t       refill_row;
+    row_t       read_row;
+    row_t       push_row;
+    store_tag_t read_tag;
+    store_tag_t push_tag;
+    logic       push_hits_window;
+    logic       push_hits_refill;
 
     // Find the rows the window holds and refills
     assign window_row = head_wrapped[bank] ? head_row_next : head_q.row;
@@ -313,7 +317,7 @@ module grt_free
     assign push_offset = bank_t'(bank) - tail_q.bank;
     assign pushed = step_t'(push_offset) < retire_free_push_r2.count;
     assign push_row = tail_wrapped[bank] ? tail_row_next : tail_q.row;
-    assign push_tag = retire_free_push_r2.tag[push_offset];
+    assign push_tag = retire_free_push_r2.tag[push_offset][StoreBits-1:0];
 
     // Bypass pushes into the window
     assign push_hits_window = pushed && (push_row == window_row);

@@ -3,8 +3,9 @@
 module grt_map_table
   import grt_pkg::*;
 #(
-    parameter grt_domain_e Domain     = GRT_DOMAIN_INT,
-    parameter int unsigned FirstIndex = 1
+    parameter grt_domain_e Domain      = GRT_DOMAIN_INT,
+    parameter int unsigned FirstIndex  = 1,
+    parameter type         store_tag_t = grt_tag_t
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -15,12 +16,12 @@ module grt_map_table
     // S2 resolution and write
     input  grt_lookup_t           [       MapReadPorts-1:0] rename_map_lookup_s2,
     input  grt_steer_slot_t       [        DecodeWidth-1:0] rename_map_slot_s2,
-    input  grt_tag_t              [        DecodeWidth-1:0] rename_map_dest_tag_s2,
+    input  store_tag_t            [        DecodeWidth-1:0] rename_map_dest_tag_s2,
     input  logic                                            rename_map_commit_s2,
-    output grt_tag_t              [       MapReadPorts-1:0] map_rename_src_tag_s2,
-    output grt_tag_t              [        DecodeWidth-1:0] map_rename_old_tag_s2,
-    output grt_tag_t              [       MapReadPorts-1:0] map_busy_read_tag_s2,
-    output grt_tag_t              [        DecodeWidth-1:0] map_busy_departed_tag_s2,
+    output store_tag_t            [       MapReadPorts-1:0] map_rename_src_tag_s2,
+    output store_tag_t            [        DecodeWidth-1:0] map_rename_old_tag_s2,
+    output store_tag_t            [       MapReadPorts-1:0] map_busy_read_tag_s2,
+    output store_tag_t            [        DecodeWidth-1:0] map_busy_departed_tag_s2,
     // Checkpoints
     input  grt_checkpoint_write_t [CheckpointsPerGroup-1:0] recover_map_checkpoint_s2,
     input  grt_checkpoint_ref_t                             recover_map_restore_ex,
@@ -32,40 +33,55 @@ module grt_map_table
 
   localparam int unsigned IndexBits = $clog2(ArchRegs);
   localparam int unsigned SpeculativeWritePorts = DecodeWidth + WalkWidth;
+  localparam int unsigned StoreBits = $bits(store_tag_t);
+
+  // Speculative write with a stored tag
+  typedef struct packed {
+    logic       valid;
+    grt_reg_t   index;
+    store_tag_t tag;
+  } store_write_t;
+
+  // Check the storage width
+  if (StoreBits > TagBits) begin : g_store_check
+    $error("grt_map_table: StoreBits wider than TagBits");
+  end
 
   // Map storage
-  grt_tag_t       [    ArchRegs-1:FirstIndex]                          speculative_map_q;
-  grt_tag_t       [    ArchRegs-1:FirstIndex]                          speculative_map_d;
-  logic           [    ArchRegs-1:FirstIndex]                          speculative_enable;
-  grt_tag_t       [    ArchRegs-1:FirstIndex]                          committed_map_q;
-  grt_tag_t       [    ArchRegs-1:FirstIndex]                          committed_map_d;
-  logic           [    ArchRegs-1:FirstIndex]                          committed_enable;
-  grt_tag_t       [       NumCheckpoints-1:0][  ArchRegs-1:FirstIndex] checkpoint_map_q;
-  grt_tag_t       [       NumCheckpoints-1:0][  ArchRegs-1:FirstIndex] checkpoint_map_d;
-  logic           [       NumCheckpoints-1:0]                          checkpoint_enable;
+  store_tag_t   [    ArchRegs-1:FirstIndex]                          speculative_map_q;
+  store_tag_t   [    ArchRegs-1:FirstIndex]                          speculative_map_d;
+  logic         [    ArchRegs-1:FirstIndex]                          speculative_enable;
+  store_tag_t   [    ArchRegs-1:FirstIndex]                          committed_map_q;
+  store_tag_t   [    ArchRegs-1:FirstIndex]                          committed_map_d;
+  logic         [    ArchRegs-1:FirstIndex]                          committed_enable;
+  store_tag_t   [       NumCheckpoints-1:0][  ArchRegs-1:FirstIndex] checkpoint_map_q;
+  store_tag_t   [       NumCheckpoints-1:0][  ArchRegs-1:FirstIndex] checkpoint_map_d;
+  logic         [       NumCheckpoints-1:0]                          checkpoint_enable;
 
   // S1 reads
-  grt_tag_t       [             ArchRegs-1:0]                          speculative_view;
-  grt_tag_t       [         MapReadPorts-1:0]                          source_read_s1;
-  grt_tag_t       [          DecodeWidth-1:0]                          old_read_s1;
-  grt_tag_t       [         MapReadPorts-1:0]                          source_tag_q;
-  grt_tag_t       [          DecodeWidth-1:0]                          old_tag_q;
-  grt_tag_t       [          DecodeWidth-1:0]                          departed_tag_q;
+  store_tag_t   [             ArchRegs-1:0]                          speculative_view;
+  store_tag_t   [         MapReadPorts-1:0]                          source_read_s1;
+  store_tag_t   [          DecodeWidth-1:0]                          old_read_s1;
+  store_tag_t   [         MapReadPorts-1:0]                          source_tag_q;
+  store_tag_t   [          DecodeWidth-1:0]                          old_tag_q;
+  store_tag_t   [          DecodeWidth-1:0]                          departed_tag_q;
 
   // S2 writes
-  logic           [          DecodeWidth-1:0]                          slot_dest_s2;
-  grt_map_write_t [SpeculativeWritePorts-1:0]                          speculative_write;
-  logic           [  CheckpointsPerGroup-1:0][        DecodeWidth-1:0] checkpoint_slots_s2;
-  grt_tag_t       [  CheckpointsPerGroup-1:0][  ArchRegs-1:FirstIndex] checkpoint_value_s2;
-  logic           [       NumCheckpoints-1:0][CheckpointsPerGroup-1:0] checkpoint_port_s2;
+  logic         [          DecodeWidth-1:0]                          slot_dest_s2;
+  store_write_t [SpeculativeWritePorts-1:0]                          speculative_write;
+  logic         [  CheckpointsPerGroup-1:0][        DecodeWidth-1:0] checkpoint_slots_s2;
+  store_tag_t   [  CheckpointsPerGroup-1:0][  ArchRegs-1:FirstIndex] checkpoint_value_s2;
+  logic         [       NumCheckpoints-1:0][CheckpointsPerGroup-1:0] checkpoint_port_s2;
 
   // Collect unused steering and walk fields
-  logic                                                                unused_steer;
-  logic                                                                unused_walk;
+  logic                                                              unused_steer;
+  logic                                                              unused_walk;
+  logic                                                              unused_retire;
 
   assign unused_steer = ^{steer_map_lookup_s1, steer_map_slot_s1, rename_map_lookup_s2,
                           rename_map_slot_s2};
   assign unused_walk = ^recover_map_walk_wk;
+  assign unused_retire = ^retire_map_write_r1;
 
   // Widen the map for reads
   // Entries below FirstIndex are never read with a valid lookup and read as zero.
@@ -93,9 +109,9 @@ module grt_map_table
   end
 
   // Pick the tag named by a bypass
-  function automatic grt_tag_t resolve_tag(grt_bypass_t bypass, grt_tag_t map_tag,
-                                           grt_tag_t [DecodeWidth-1:0] group_tag,
-                                           grt_tag_t [DecodeWidth-1:0] departed_tag);
+  function automatic store_tag_t resolve_tag(grt_bypass_t bypass, store_tag_t map_tag,
+                                             store_tag_t [DecodeWidth-1:0] group_tag,
+                                             store_tag_t [DecodeWidth-1:0] departed_tag);
     if (bypass.group_hit) begin
       return group_tag[bypass.group_slot];
     end else if (bypass.departed_hit) begin
@@ -150,16 +166,16 @@ module grt_map_table
                                                && recover_map_walk_wk[e].dest.valid
                                                && (recover_map_walk_wk[e].dest.domain == Domain);
       speculative_write[DecodeWidth+e].index = recover_map_walk_wk[e].dest.index;
-      speculative_write[DecodeWidth+e].tag = recover_map_walk_wk[e].dest.old_tag;
+      speculative_write[DecodeWidth+e].tag = recover_map_walk_wk[e].dest.old_tag[StoreBits-1:0];
     end
   end
 
   // Select the next speculative map
   for (genvar r = FirstIndex; r < ArchRegs; r++) begin : g_speculative
-    logic     [SpeculativeWritePorts-1:0] write_hit;
-    logic     [SpeculativeWritePorts-1:0] write_select;
-    logic                                 write_later;
-    grt_tag_t                             write_tag;
+    logic       [SpeculativeWritePorts-1:0] write_hit;
+    logic       [SpeculativeWritePorts-1:0] write_select;
+    logic                                   write_later;
+    store_tag_t                             write_tag;
 
     // Match write ports
     always_comb begin
@@ -175,7 +191,7 @@ module grt_map_table
       for (int w = SpeculativeWritePorts - 1; w >= 0; w--) begin
         write_select[w] = write_hit[w] && !write_later;
         write_later     = write_later || write_hit[w];
-        write_tag       = write_tag | ({TagBits{write_select[w]}} & speculative_write[w].tag);
+        write_tag       = write_tag | ({StoreBits{write_select[w]}} & speculative_write[w].tag);
       end
     end
 
@@ -196,7 +212,7 @@ module grt_map_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned r = FirstIndex; r < ArchRegs; r++) begin
-        speculative_map_q[r] <= grt_tag_t'(r - FirstIndex);
+        speculative_map_q[r] <= store_tag_t'(r - FirstIndex);
       end
     end else begin
       for (int unsigned r = FirstIndex; r < ArchRegs; r++) begin
@@ -220,10 +236,10 @@ module grt_map_table
   // Build the map after each checkpoint slot
   for (genvar a = 0; a < CheckpointsPerGroup; a++) begin : g_checkpoint_port
     for (genvar r = FirstIndex; r < ArchRegs; r++) begin : g_entry
-      logic     [DecodeWidth-1:0] slot_hit;
-      logic     [DecodeWidth-1:0] slot_select;
-      logic                       slot_later;
-      grt_tag_t                   slot_tag;
+      logic       [DecodeWidth-1:0] slot_hit;
+      logic       [DecodeWidth-1:0] slot_select;
+      logic                         slot_later;
+      store_tag_t                   slot_tag;
 
       // Match slots
       always_comb begin
@@ -240,7 +256,7 @@ module grt_map_table
         for (int i = DecodeWidth - 1; i >= 0; i--) begin
           slot_select[i] = slot_hit[i] && !slot_later;
           slot_later     = slot_later || slot_hit[i];
-          slot_tag       = slot_tag | ({TagBits{slot_select[i]}} & rename_map_dest_tag_s2[i]);
+          slot_tag       = slot_tag | ({StoreBits{slot_select[i]}} & rename_map_dest_tag_s2[i]);
         end
       end
 
@@ -275,16 +291,18 @@ module grt_map_table
 
   // Select the next committed map
   for (genvar r = FirstIndex; r < ArchRegs; r++) begin : g_committed
-    logic     [RetireWidth-1:0] write_hit;
-    logic     [RetireWidth-1:0] write_select;
-    logic                       write_later;
-    grt_tag_t                   write_tag;
+    logic       [RetireWidth-1:0] write_hit;
+    logic       [RetireWidth-1:0] write_select;
+    logic                         write_later;
+    store_tag_t [RetireWidth-1:0] retire_tag;
+    store_tag_t                   write_tag;
 
     // Match retirement ports
     always_comb begin
       for (int unsigned w = 0; w < RetireWidth; w++) begin
         write_hit[w] = retire_map_write_r1[w].valid
                        && (retire_map_write_r1[w].index == grt_reg_t'(r));
+        retire_tag[w] = retire_map_write_r1[w].tag[StoreBits-1:0];
       end
     end
 
@@ -295,7 +313,7 @@ module grt_map_table
       for (int w = RetireWidth - 1; w >= 0; w--) begin
         write_select[w] = write_hit[w] && !write_later;
         write_later     = write_later || write_hit[w];
-        write_tag       = write_tag | ({TagBits{write_select[w]}} & retire_map_write_r1[w].tag);
+        write_tag       = write_tag | ({StoreBits{write_select[w]}} & retire_tag[w]);
       end
     end
 
@@ -307,7 +325,7 @@ module grt_map_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned r = FirstIndex; r < ArchRegs; r++) begin
-        committed_map_q[r] <= grt_tag_t'(r - FirstIndex);
+        committed_map_q[r] <= store_tag_t'(r - FirstIndex);
       end
     end else begin
       for (int unsigned r = FirstIndex; r < ArchRegs; r++) begin

@@ -7,7 +7,8 @@ module grt_free_checker
     localparam int unsigned NumRows     = NumPhys / NumBanks,
     localparam int unsigned BankBits    = $clog2(NumBanks),
     localparam int unsigned PointerBits = 1 + $clog2(NumRows) + BankBits,
-    localparam int unsigned CountBits   = $clog2(NumPhys + 1)
+    localparam int unsigned CountBits   = $clog2(NumPhys + 1),
+    localparam type         store_tag_t = logic                          [$clog2(NumPhys)-1:0]
 ) (
     input logic                                                         clk_i,
     input logic                                                         rst_ni,
@@ -27,8 +28,8 @@ module grt_free_checker
     input logic                  [        PointerBits-1:0]              tail_q,
     input logic                  [          CountBits-1:0]              count_q,
     input logic                                                         reload_q,
-    input grt_tag_t              [           NumBanks-1:0]              window_q,
-    input grt_tag_t              [           NumBanks-1:0][NumRows-1:0] array_q
+    input store_tag_t            [           NumBanks-1:0]              window_q,
+    input store_tag_t            [           NumBanks-1:0][NumRows-1:0] array_q
 );
 
   // Positions from lower up to upper, negative or above NumPhys when the order is broken

@@ -4,7 +4,8 @@ module grt_map_checker
   import grt_pkg::*;
 #(
     parameter grt_domain_e Domain     = GRT_DOMAIN_INT,
-    parameter int unsigned FirstIndex = 1
+    parameter int unsigned FirstIndex = 1,
+    parameter int unsigned StoreBits  = TagBits
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,10 +20,12 @@ module grt_map_checker
     input grt_rob_entry_t [WalkWidth-1:0] recover_map_walk_wk,
     input grt_map_write_t [RetireWidth-1:0] retire_map_write_r1,
     input logic [DecodeWidth-1:0] slot_dest_s2,
-    input grt_tag_t [ArchRegs-1:FirstIndex] speculative_map_q,
-    input grt_tag_t [ArchRegs-1:FirstIndex] committed_map_q,
-    input grt_tag_t [NumCheckpoints-1:0][ArchRegs-1:FirstIndex] checkpoint_map_q
+    input logic [ArchRegs-1:FirstIndex][StoreBits-1:0] speculative_map_q,
+    input logic [ArchRegs-1:FirstIndex][StoreBits-1:0] committed_map_q,
+    input logic [NumCheckpoints-1:0][ArchRegs-1:FirstIndex][StoreBits-1:0] checkpoint_map_q
 );
+
+  typedef logic [StoreBits-1:0] store_tag_t;
 
   // Copy the reset for disable iff
   // Lint otherwise reports rst_ni as flopped both synchronously and asynchronously.
@@ -40,15 +43,15 @@ module grt_map_checker
   end
 
   // Checkpoint named by the restore
-  grt_tag_t [ArchRegs-1:FirstIndex] restore_map;
+  store_tag_t [ArchRegs-1:FirstIndex] restore_map;
 
   assign restore_map = checkpoint_map_q[recover_map_restore_ex.checkpoint];
 
   // Expected map after a walk beat
   // Entries are applied youngest first, so each later entry overwrites an earlier one.
-  logic     [        WalkWidth-1:0] walk_entry;
-  logic                             walk_any;
-  grt_tag_t [ArchRegs-1:FirstIndex] walk_map;
+  logic       [        WalkWidth-1:0] walk_entry;
+  logic                               walk_any;
+  store_tag_t [ArchRegs-1:FirstIndex] walk_map;
 
   always_comb begin
     walk_any = 1'b0;
@@ -60,7 +63,7 @@ module grt_map_checker
         walk_any = 1'b1;
         for (int r = FirstIndex; r < ArchRegs; r++) begin
           if (recover_map_walk_wk[e].dest.index == grt_reg_t'(r)) begin
-            walk_map[r] = recover_map_walk_wk[e].dest.old_tag;
+            walk_map[r] = recover_map_walk_wk[e].dest.old_tag[StoreBits-1:0];
           end
         end
       end
@@ -147,6 +150,11 @@ module grt_map_checker
     a_walk_index :
     assert property (@(posedge clk_i) disable iff (reset_active)
       walk_entry[e] |-> index_valid[recover_map_walk_wk[e].dest.index]);
+
+    // Old tags must fit the stored width
+    a_walk_tag_width :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      walk_entry[e] |-> int'(recover_map_walk_wk[e].dest.old_tag) < (1 << StoreBits));
   end
 
   // Copy on flush and restore
@@ -257,13 +265,17 @@ module grt_map_checker
       retire_map_write_r1[w].valid
       |-> index_valid[retire_map_write_r1[w].index]);
 
+    a_retire_tag_width :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      retire_map_write_r1[w].valid |-> int'(retire_map_write_r1[w].tag) < (1 << StoreBits));
+
     a_retire_write :
     assert property (@(posedge clk_i) disable iff (reset_active)
       retire_map_write_r1[w].valid && !later_same
       |=> committed_map_q[$past(
         retire_map_write_r1[w].index
     )] == $past(
-        retire_map_write_r1[w].tag
+        retire_map_write_r1[w].tag[StoreBits-1:0]
     ));
   end
 
@@ -271,7 +283,8 @@ endmodule
 
 bind grt_map_table grt_map_checker #(
     .Domain    (Domain),
-    .FirstIndex(FirstIndex)
+    .FirstIndex(FirstIndex),
+    .StoreBits (StoreBits)
 ) u_grt_map_checker (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),

@@ -15,6 +15,7 @@ module grt_rename_checker
   input logic                                                  rename_dispatch_advance_s2,
   input logic                                                  rename_dispatch_kill_s2,
   input logic                                                  rename_dispatch_valid_s3,
+  input grt_rename_uop_t     [DecodeWidth-1:0]                 rename_dispatch_uop_s3,
   input logic                                                  rename_valid_s2_q,
   input grt_rename_uop_t     [DecodeWidth-1:0]                 rename_uop_s2,
   input logic                [ NumDomains-1:0][DecodeWidth-1:0] rename_alloc_s2,
@@ -24,6 +25,7 @@ module grt_rename_checker
   input grt_redirect_t                                         branch_rename_redirect_ex,
   input grt_rob_entry_t      [RetireWidth-1:0]                 rob_rename_retire_rt,
   input logic                                                  rob_rename_flush_rt,
+  input grt_rob_entry_t      [  WalkWidth-1:0]                 rob_rename_walk_wk,
   input grt_checkpoint_write_t [CheckpointsPerGroup-1:0]       recover_map_checkpoint_s2,
   input grt_checkpoint_ref_t                                   recover_map_restore_ex,
   input grt_rob_entry_t      [  WalkWidth-1:0]                 recover_map_walk_wk,
@@ -206,6 +208,49 @@ module grt_rename_checker
       |-> !held_q[rename_uop_s2[slot].checkpoint]);
   end
 
+  // Tags at the ports lie below their domain's tag count
+  // This keeps the top bit of every vector tag low, which the vector map and free list do not store.
+  function automatic logic tag_fits(grt_domain_e domain, grt_tag_t tag);
+    return int'(domain) < NumDomains && int'(tag) < PhysRegs[domain];
+  endfunction
+
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_output_tags
+    a_dest_tags_fit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rename_dispatch_uop_s3[slot].valid && rename_dispatch_uop_s3[slot].dest.valid
+      |-> tag_fits(rename_dispatch_uop_s3[slot].dest.domain, rename_dispatch_uop_s3[slot].dest.tag)
+        && tag_fits(rename_dispatch_uop_s3[slot].dest.domain,
+                    rename_dispatch_uop_s3[slot].dest.old_tag));
+    for (genvar source = 0; source < NumSources; source++) begin : g_source
+      a_source_tag_fits : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rename_dispatch_uop_s3[slot].valid && rename_dispatch_uop_s3[slot].src[source].valid
+        |-> tag_fits(rename_dispatch_uop_s3[slot].src[source].domain,
+                     rename_dispatch_uop_s3[slot].src[source].tag));
+    end
+  end
+
+  for (genvar entry = 0; entry < RetireWidth; entry++) begin : g_retire_tags
+    a_retire_tags_fit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rob_rename_retire_rt[entry].valid && rob_rename_retire_rt[entry].dest.valid
+      |-> tag_fits(rob_rename_retire_rt[entry].dest.domain, rob_rename_retire_rt[entry].dest.tag)
+        && tag_fits(rob_rename_retire_rt[entry].dest.domain,
+                    rob_rename_retire_rt[entry].dest.old_tag));
+  end
+
+  for (genvar entry = 0; entry < WalkWidth; entry++) begin : g_walk_tags
+    a_walk_tags_fit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rob_rename_walk_wk[entry].valid && rob_rename_walk_wk[entry].dest.valid
+      |-> tag_fits(rob_rename_walk_wk[entry].dest.domain, rob_rename_walk_wk[entry].dest.tag)
+        && tag_fits(rob_rename_walk_wk[entry].dest.domain, rob_rename_walk_wk[entry].dest.old_tag));
+  end
+
+  for (genvar domain = 0; domain < NumDomains; domain++) begin : g_wakeup_tags
+    for (genvar port = 0; port < WakeupWidth; port++) begin : g_port
+      a_wakeup_tag_fits : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        exec_rename_wakeup_wb[domain][port].valid
+        |-> int'(exec_rename_wakeup_wb[domain][port].tag) < PhysRegs[domain]);
+    end
+  end
+
 endmodule
 
 bind grt_rename grt_rename_checker u_grt_rename_checker (
@@ -221,6 +266,7 @@ bind grt_rename grt_rename_checker u_grt_rename_checker (
   .rename_dispatch_advance_s2(rename_dispatch_advance_s2),
   .rename_dispatch_kill_s2  (rename_dispatch_kill_s2),
   .rename_dispatch_valid_s3 (rename_dispatch_valid_s3),
+  .rename_dispatch_uop_s3   (rename_dispatch_uop_s3),
   .rename_valid_s2_q        (rename_valid_s2_q),
   .rename_uop_s2            (rename_uop_s2),
   .rename_alloc_s2          (rename_alloc_s2),
@@ -230,6 +276,7 @@ bind grt_rename grt_rename_checker u_grt_rename_checker (
   .branch_rename_redirect_ex(branch_rename_redirect_ex),
   .rob_rename_retire_rt     (rob_rename_retire_rt),
   .rob_rename_flush_rt      (rob_rename_flush_rt),
+  .rob_rename_walk_wk       (rob_rename_walk_wk),
   .recover_map_checkpoint_s2(recover_map_checkpoint_s2),
   .recover_map_restore_ex   (recover_map_restore_ex),
   .recover_map_walk_wk      (recover_map_walk_wk),
