@@ -330,13 +330,15 @@ module grt_steer
       dest_index = decode_steer_uop_s1[i].dest.index;
       src = decode_steer_uop_s1[i].src;
       slot = '0;
+      // Pass the destination index ungated, because the maps read the old tag with it before
+      // the split is known. It counts only with dest_valid.
+      slot.dest_index = dest_index;
       if (take[i]) begin
         slot.valid = 1'b1;
         slot.checkpoint = slot_checkpoint[i];
         slot.dest_valid = dest_renamed[i];
         if (dest_renamed[i]) begin
           slot.dest_domain = dest_domain;
-          slot.dest_index  = dest_index;
           slot.dest_bypass = dest_bypass[i];
           slot.map_write   = 1'b1;
           for (int j = i + 1; j < DecodeWidth; j++) begin
@@ -366,18 +368,20 @@ module grt_steer
   end
 
   // Gather lookups onto the ports
+  // Only the valid bit waits for the split, so that the map read does not. Every open slot has
+  // its own ports, which lets the index and bypass of an untaken slot fill a port left invalid.
   always_comb begin
     steer_rename_group_s1.lookup = '0;
     for (int i = 0; i < DecodeWidth; i++) begin
       for (int k = 0; k < NumSources; k++) begin
         grt_lookup_t entry;
-        entry.valid  = 1'b1;
+        entry.valid  = take[i];
         entry.index  = decode_steer_uop_s1[i].src[k].index;
         entry.bypass = source_bypass[i][k];
 
         for (int n = 0; n < IntPortsPerSlot; n++) begin
           steer_rename_group_s1.lookup[GRT_DOMAIN_INT][IntPortsPerSlot*i+n] |= entry &
-              {LookupBits{take[i] && source_in_domain[GRT_DOMAIN_INT][i][k] &&
+              {LookupBits{source_in_domain[GRT_DOMAIN_INT][i][k] &&
                           source_second_int[i][k] == (n != 0)}};
         end
 
@@ -393,7 +397,7 @@ module grt_steer
                   slot_lookups_before[d][i][k] == slot_count_t'(offset);
             end
             steer_rename_group_s1.lookup[d][p] |= entry &
-                {LookupBits{take[i] && source_in_domain[d][i][k] && select}};
+                {LookupBits{slot_open[i] && source_in_domain[d][i][k] && select}};
           end
         end
       end
