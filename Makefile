@@ -7,7 +7,6 @@ MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) / 2 > 1 ? $(NPROC) / 2 : 1 )))
 SEED ?= 1
 TEST_TIMEOUT ?= 600
 MUTANT_TIMEOUT ?= 300
-FF_LIMIT := 14000
 REPLAY_MIN := 5.7
 
 CHECK := $(ROOT)/scripts/grt_check.sh
@@ -172,18 +171,33 @@ elab-%:
 	  grep -E '^ERROR|error:' build/elab/$*.log; } | head -n 60 | sed 's/^/       /'
 
 # Synthesis through the OpenROAD flow scripts
+# The scalar build is the flow's base variant and the vector build its vector variant, each with
+# its own flip-flop limit and timing report.
 FLOW_HOME ?= /opt/orfs/flow
-ORFS := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk
-ORFS_REPORTS := build/orfs/reports/asap7/grt_rename/base
-ORFS_RESULTS := build/orfs/results/asap7/grt_rename/base
-SYNTH_STAT := $(ORFS_REPORTS)/synth_stat.txt
+SYNTH_BUILDS ?= scalar vector
+SYNTH_BUILD ?= scalar
+scalar_VARIANT := base
+vector_VARIANT := vector
+scalar_FF_LIMIT := 14000
+vector_FF_LIMIT := 18000
+scalar_STA_REPORT := build/sta/grt_rename_sta.rpt
+vector_STA_REPORT := build/sta/grt_rename_vector_sta.rpt
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  FLOW_VARIANT=$($(SYNTH_BUILD)_VARIANT)
+ORFS_REPORTS = build/orfs/reports/asap7/grt_rename/$($(SYNTH_BUILD)_VARIANT)
+ORFS_RESULTS = build/orfs/results/asap7/grt_rename/$($(SYNTH_BUILD)_VARIANT)
+SYNTH_STAT = $(ORFS_REPORTS)/synth_stat.txt
+FF_LIMIT = $($(SYNTH_BUILD)_FF_LIMIT)
 
 synth:
 	@rm -rf build/results/synth
-	@$(CHECK) synth synth.scalar --timeout 3600 -- $(SUBMAKE) synth-run
-	@grep -h '^flip-flop bits' build/logs/synth.scalar.log || echo "flip-flop bits: not found"
-	@$(SUBMAKE) STA_GROUP=synth sta-check
+	@$(SUBMAKE) $(SYNTH_BUILDS:%=synth-check.%)
 	@$(SUMMARY) synth $(SUMMARY_END)
+
+synth-check.%:
+	@$(CHECK) synth synth.$* --timeout 3600 -- $(SUBMAKE) SYNTH_BUILD=$* synth-run
+	@grep -h '^flip-flop bits' build/logs/synth.$*.log || echo "flip-flop bits: not found"
+	@$(SUBMAKE) SYNTH_BUILD=$* STA_GROUP=synth sta-check
 
 # Synthesize from scratch, so that a changed config.mk takes effect
 # Sum every flip-flop cell of the stat report, a multi-bit cell (H2V2, V2) by its bits, and fail
@@ -205,16 +219,19 @@ synth-run:
 
 # Static timing of the synthesized netlist at the slow corner, failing on negative setup slack
 # or on a stage missing from the summary
-STA_REPORT := build/sta/grt_rename_sta.rpt
+STA_REPORT = $($(SYNTH_BUILD)_STA_REPORT)
 STA_GROUP ?= sta
 
 sta:
 	@rm -rf build/results/sta
-	@$(SUBMAKE) sta-check
+	@$(SUBMAKE) $(SYNTH_BUILDS:%=sta-check.%)
 	@$(SUMMARY) sta $(SUMMARY_END)
 
+sta-check.%:
+	@$(SUBMAKE) SYNTH_BUILD=$* sta-check
+
 sta-check:
-	@$(CHECK) $(STA_GROUP) sta.scalar --timeout 1800 -- $(SUBMAKE) sta-run
+	@$(CHECK) $(STA_GROUP) sta.$(SYNTH_BUILD) --timeout 1800 -- $(SUBMAKE) SYNTH_BUILD=$(SYNTH_BUILD) sta-run
 	@sed -n '/^== summary/,/^== end/p' $(STA_REPORT) 2>/dev/null | grep -E '^(stage|overall)' \
 	  || echo "timing summary: not found"
 

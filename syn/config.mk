@@ -1,12 +1,22 @@
-# ASAP7 flow settings of the scalar build
+# ASAP7 flow settings
 
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 ROOT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
+# Pick the file list of the build
+# The flow's base variant is the scalar build, and FLOW_VARIANT=vector selects the vector build.
+ifeq ($(FLOW_VARIANT),vector)
+FILE_LIST := $(ROOT_DIR)/rtl/grt_vector.f
+else
+FILE_LIST := $(ROOT_DIR)/rtl/grt_scalar.f
+endif
+FILE_LIST_LINES := $(shell grep -v '^[[:space:]]*\(//\|$$\)' $(FILE_LIST))
+
 # Design
 export DESIGN_NAME = grt_rename
 export PLATFORM = asap7
-export VERILOG_FILES = $(addprefix $(ROOT_DIR)/,$(shell grep -v '^[[:space:]]*\(//\|$$\)' $(ROOT_DIR)/rtl/grt_scalar.f))
+export VERILOG_FILES = $(addprefix $(ROOT_DIR)/,$(filter-out +%,$(FILE_LIST_LINES)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(FILE_LIST_LINES)))
 export SDC_FILE = $(SYN_DIR)/grt_rename.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
