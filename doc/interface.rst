@@ -411,7 +411,7 @@ The block is built from these units, each a module of its own.
    * - ``grt_steer``
      - 1
      - S1: domain of every operand, x0 removal, map read-port assignment, in-group and last-departed bypass selection, group split
-   * - ``grt_imap``, ``grt_fmap``
+   * - ``grt_imap``, ``grt_fmap``, ``grt_vmap``
      - 1 per domain
      - wrappers of ``grt_map_table``: speculative map, S1 reads, S2 tag resolution, last-departed tags, checkpoints, committed map
    * - ``grt_free``
@@ -436,6 +436,8 @@ Steering
 ``grt_steer`` is combinational.
 It takes the decode group with the taken-slot record and returns the slots of the next part (``steer_rename_take_s1``) and a ``grt_steer_group_t``.
 Only slots of the part carry ``valid``.
+A lookup port without ``valid`` can hold the index and bypass of a slot outside the part, and a slot without ``dest_valid`` carries the decoder's ``dest_index``, so you must ignore both.
+They are left ungated so that the map reads in S1 do not wait for the split decision.
 For each domain, ``lookup[d][p]`` names the register read on port *p*.
 Integer source *n* (0 or 1, in operand order) of slot *i* reads port 2\ *i* + *n*.
 Floating-point and vector sources take ports 0, 1, 2 and onward in slot and operand order.
@@ -456,6 +458,8 @@ When ``rename_map_commit_s2`` is high it writes the youngest writers, loads the 
 ``retire_map_write_r1`` writes the committed map, a later port winning over an earlier one.
 ``recover_map_walk_wk`` writes the old tag of every valid entry with a renamed destination in the map's domain into the speculative map, a later (older) entry winning.
 A restore or a flush copy in the same cycle wins over the walk.
+``grt_vmap`` stores seven-bit tags and widens its tag outputs with the top bit low, and the vector free list stores seven-bit tags as well.
+Because the top bit is not stored, a vector tag returned on the retirement or walk port must have it low.
 
 Free lists
 ~~~~~~~~~~

@@ -41,7 +41,7 @@ It is written in SystemVerilog for one core clock of 320 MHz on ASAP7.
 | Cross-domain moves and conversions flagged for the crossing path | built |
 | Move elimination of mv and fmv.d with 2-bit sharer counts and a 16-entry queue per domain | built |
 | Walk recovery for branches renamed without a checkpoint, eight entries per cycle | built |
-| Vector build (third domain, four sources) | not built yet; the vector file list elaborates and lints but is not tested |
+| Vector build (third domain, four sources) | synthesized and timed, not yet simulated |
 
 The ports, timing and recovery rules are in [doc/interface.rst](doc/interface.rst).
 The design review and the test that covers each finding are in [doc/design_review.rst](doc/design_review.rst).
@@ -68,8 +68,9 @@ make ci
 ```
 
 It runs `make lint`, `make test`, `make elab`, `make synth` and `make mutants` and ends with a line `N passed, N failed`.
-`make synth` synthesizes the scalar build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on the netlist.
-`make sta` repeats only the timing check on the last netlist.
+`make synth` synthesizes the scalar and the vector build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on each netlist.
+The scalar build is the flow's base variant and the vector build its `vector` variant, and `make synth SYNTH_BUILDS=vector` runs one build alone.
+`make sta` repeats only the timing checks on the last netlists.
 `bash .ci/run` installs what is missing and runs the same command.
 Each target can also be run alone.
 The tools are Verilator 5.052, slang, Yosys with its slang front end, OpenSTA, the OpenROAD flow scripts (found at `FLOW_HOME`, by default `/opt/orfs/flow`), and GNU make with Python 3.
@@ -77,7 +78,7 @@ The RISC-V cases of `make cases` are built with the Debian packages gcc-riscv64-
 
 ## Results
 
-Every figure below was measured on the scalar build by the make target named with it.
+Every figure below was measured on the scalar build by the make target named with it, except the two rows that name the vector build.
 
 | Measure | Target | Result | Target measured by |
 |---|---|---|---|
@@ -89,20 +90,23 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
 | Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
 | Flip-flop bits from the Yosys stat report of the ASAP7 netlist | at most 14,000 | 11,872 | `make synth` (`synth.scalar`) |
-| Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 466 ps | `make synth` (`sta.scalar`) |
+| Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 546 ps | `make synth` (`sta.scalar`) |
+| Flip-flop bits of the vector build, from the same stat report of its netlist | at most 18,000 | 15,706 | `make synth` (`synth.vector`) |
+| Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | 394 ps | `make synth` (`sta.vector`) |
 
 The timing figures come from the synthesized netlist with ideal clocks and no wire parasitics, so layout will take some of the slack.
 The flip-flop count is read from the flow's stat report `build/orfs/reports/asap7/grt_rename/base/synth_stat.txt`, and the timing report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
+The vector build's reports are `build/orfs/reports/asap7/grt_rename/vector/synth_stat.txt` and `build/sta/grt_rename_vector_sta.rpt`.
 The hold slack at the fast corner (BC) is printed too but does not decide the check.
-The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`.
+The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`, and in the vector build through the FP and vector lookup counts to the same output.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Vector build not tested | `rtl/grt_vector.f` elaborates and lints (`make lint-vector`) but has no tests, four-source steering of vector memory ops is untested, and vector tags are stored with eight bits. |
+| Vector build not simulated | `rtl/grt_vector.f` lints (`make lint-vector`), elaborates and is synthesized and timed (`synth.vector`, `sta.vector`), but no testbench runs it, so four-source steering of vector memory ops and the seven-bit storage of vector tags in `grt_vmap` and the vector free list are untested. |
 | No layout, coverage or formal results | `make pnr`, line and branch coverage, and the SymbiYosys proofs are not built yet, so none of them runs in CI. Timing is measured only before placement. |
 | Nested walks only in directed tests | A walk interrupted by an older branch needs a wrong-path branch to mispredict first, which only `dir_walk_nested` and `dir_walk_checkpoint` arrange. The random tests never produce one. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
-| `make ci` takes about 38 minutes on 8 cores, before the flow's synthesis | Each of the 30 mutants rebuilds the top-level testbench (about two minutes under load), which puts the run above the half-hour aim. `make synth` now runs the flow's synthesis and static timing, which took 14.5 minutes under load in place of about 3, and the whole run has not been timed again. |
-| Steering depth in the vector build | An estimate without placement puts the vector build's S1 steering at about 2.1 ns before the map read, which leaves little of the 3.125 ns cycle for the decoder's input delay. |
+| `make ci` takes about 38 minutes on 8 cores, before the flow's synthesis | Each of the 30 mutants rebuilds the top-level testbench (about two minutes under load), which puts the run above the half-hour aim. `make synth` now runs the flow's synthesis and static timing of both builds, which took 27 minutes for the scalar build and 31 for the vector build with a load average of about 25, and the whole run has not been timed again. |
+| Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
