@@ -198,7 +198,7 @@ elab-%:
 
 # Synthesis through the OpenROAD flow scripts
 # The scalar build is the flow's base variant and the vector build its vector variant, each with
-# its own flip-flop limit and timing report.
+# its own flip-flop limit and timing report. Both builds synthesize at once.
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_BUILDS ?= scalar vector
 SYNTH_BUILD ?= scalar
@@ -217,7 +217,7 @@ FF_LIMIT = $($(SYNTH_BUILD)_FF_LIMIT)
 
 synth:
 	@rm -rf build/results/synth
-	@$(SUBMAKE) $(SYNTH_BUILDS:%=synth-check.%)
+	@$(SUBMAKE) -j2 -Otarget $(SYNTH_BUILDS:%=synth-check.%)
 	@$(SUMMARY) synth $(SUMMARY_END)
 
 synth-check.%:
