@@ -7,6 +7,7 @@ coverage_off -file "*rtl/checkers/*"
 // Testbenches
 coverage_off -file "*dv/tb/*"
 coverage_off -file "*dv/unit/*"
+coverage_off -file "*dv/formal/*"
 
 // Standard package that Verilator compiles into every class-based testbench
 coverage_off -file "*/verilated_std.sv"
