@@ -70,8 +70,9 @@ make ci
 ```
 
 It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn, with `make synth` in the background beside them, and ends with a line `N passed, N failed`.
-`make synth` synthesizes the scalar build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on the netlist.
-`make sta` repeats only the timing check on the last netlist.
+`make synth` synthesizes the scalar and the vector build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on each netlist.
+The scalar build is the flow's base variant and the vector build its `vector` variant, and `make synth SYNTH_BUILDS=vector` runs one build alone.
+`make sta` repeats only the timing checks on the last netlists.
 `bash .ci/run` installs what is missing and runs the same command.
 Each target can also be run alone.
 The tools are Verilator 5.052, slang, Yosys with its slang front end, SymbiYosys with ABC, OpenSTA, the OpenROAD flow scripts (found at `FLOW_HOME`, by default `/opt/orfs/flow`), and GNU make with Python 3.
@@ -88,7 +89,7 @@ A fault that adds or removes a member of a module class changes a header that ev
 
 ## Results
 
-Every figure below was measured on the scalar build by the make target named with it.
+Every figure below was measured on the scalar build by the make target named with it, except the two rows that name the vector build.
 
 | Measure | Target | Result | Target measured by |
 |---|---|---|---|
@@ -100,7 +101,9 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
 | Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
 | Flip-flop bits from the Yosys stat report of the ASAP7 netlist | at most 14,000 | 11,872 | `make synth` (`synth.scalar`) |
-| Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 466 ps | `make synth` (`sta.scalar`) |
+| Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 546 ps | `make synth` (`sta.scalar`) |
+| Flip-flop bits of the vector build, from the same stat report of its netlist | at most 18,000 | 15,706 | `make synth` (`synth.vector`) |
+| Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | 394 ps | `make synth` (`sta.vector`) |
 | Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit | 99.7% (320/321), every unit at least 97.8% | `make coverage` |
 | Branch points of the RTL covered, same tests | at least 90% in total and per unit | 97.3% (179/184), every unit at least 93.8% | `make coverage` |
 | Cover points of the test plan hit | every one | 20 of 21 (`c_wakeup_alloc` never) | `make coverage` |
@@ -109,19 +112,19 @@ Every figure below was measured on the scalar build by the make target named wit
 
 The timing figures come from the synthesized netlist with ideal clocks and no wire parasitics, so layout will take some of the slack.
 The flip-flop count is read from the flow's stat report `build/orfs/reports/asap7/grt_rename/base/synth_stat.txt`, and the timing report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
+The vector build's reports are `build/orfs/reports/asap7/grt_rename/vector/synth_stat.txt` and `build/sta/grt_rename_vector_sta.rpt`.
 The hold slack at the fast corner (BC) is printed too but does not decide the check.
-The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`.
+The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`, and in the vector build through the FP and vector lookup counts to the same output.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Vector tags stored with eight bits | The vector build keeps its 7-bit tags in 8-bit storage. |
 | No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
 | No layout results | `make pnr` is not built yet. Timing is measured only before placement. |
 | Cover point `c_wakeup_alloc` never hit | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The check is listed in `KNOWN_ISSUES`. |
 | Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. No proof reaches the effect of a retirement, a flush copy, a walk or a recovery after a full window, and no unbounded proof is run. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job takes 2 to 3.5 minutes of processor time. With about 22 runnable processes per 8 cores the jobs took up to 9 minutes and exceeded the 330 s `FORMAL_TIMEOUT`, so the target then passes only with `FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
-| `make ci` not timed since `make mutants` reuses its builds | The last full run took about 38 minutes on 8 cores, most of it in `make mutants`. `make synth` now runs the flow's synthesis and static timing, which took 14.5 minutes under load in place of about 3. `make mutants` now takes about 3,250 CPU seconds including its reference build, against about 6,000 before. Spread over 8 free cores that is about 7 minutes, but it was measured on a shared machine only. The rows whose fault changes a class header (7, 17, 23, 25, 28 and 29) recompile their whole testbench and take most of that time. |
-| Steering depth in the vector build | An estimate without placement puts the vector build's S1 steering at about 2.1 ns before the map read, which leaves little of the 3.125 ns cycle for the decoder's input delay. |
+| `make ci` not timed since `make mutants` reuses its builds | The last full run took about 38 minutes on 8 cores, most of it in `make mutants`. `make synth` now runs the flow's synthesis and static timing, of both builds, which took 27 minutes for the scalar build and 31 for the vector build with a load average of about 25. `make mutants` now takes about 3,250 CPU seconds including its reference build, against about 6,000 before. Spread over 8 free cores that is about 7 minutes, but it was measured on a shared machine only. The rows whose fault changes a class header (7, 17, 23, 25, 28 and 29) recompile their whole testbench and take most of that time. |
+| Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
