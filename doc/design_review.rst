@@ -57,7 +57,7 @@ First review
      - A walk is under way when an older branch without a checkpoint redirects. Restarting from the youngest entry walks entries twice, and ignoring the beat of that cycle never walks eight of them.
      - High
      - The beat of that cycle is applied and the reorder buffer carries on from the next unwalked entry. A checkpoint restore or a flush ends a walk.
-     - ``dir_walk_nested``, ``dir_walk_checkpoint``, ``dir_walk_flush``
+     - ``dir_walk_nested``, ``dir_walk_checkpoint``, ``dir_walk_flush``, ``random_nested`` and the other random tests with wrong-path mispredicts
    * - DR-9
      - Chained elimination decisions (mv a1, a0 behind addi a0, a0, 1 and so on) put a count read, an add and a compare per slot on the pop-index path, about 5.9 ns.
      - High
@@ -111,3 +111,28 @@ Second review
      - High
      - The block reports the slots it takes in each cycle, the S2 advance and the kill, and dispatch captures payload on these.
      - ``dir_split_payload``, and the dispatch model of every top-level test
+
+Found during verification
+-------------------------
+
+These faults were found while the vector build, the random recovery tests and the synthesis flow were added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - A correct-path branch A mispredicts, and a younger branch B on A's wrong path mispredicts and resolves first. The rule that a redirect is always for the oldest mispredicted branch in the window forbids B's redirect, while the walk rules expect an older redirect to arrive during B's walk, so the two rules disagree and the random tests never produced a nested walk.
+     - Medium
+     - A redirect is for the oldest branch known to be mispredicted among the live micro-ops when it is sent, and an older branch can redirect later, also during the walk of a younger one.
+     - ``random_nested``, ``random_walk`` and ``random_moves`` with wrong-path mispredicts
+   * - DR-18
+     - The vector build stores every vector tag with eight bits, although the domain has 128 tags, which spends about 480 flip-flop bits on a bit that is always low.
+     - Low
+     - ``grt_vmap`` and the vector free list store seven bits and widen the tags at their ports with the top bit low. A bound assertion checks every tag at the ports against its domain's tag count.
+     - ``synth.vector`` (15,706 bits), ``tbv.random_vector``
