@@ -416,7 +416,7 @@ coverage-report.%:
 	    if (!(point in seen)) { seen[point] = 1; total[unit, type]++; all[type]++ } \
 	    if (count > 0 && !(point in covered)) { covered[point] = 1; hit[unit, type]++; allhit[type]++ } } \
 	  type == "user" || type == "covergroup" { name = field("h"); sub(/.*u_grt_cover\./, "", name); \
-	    printf "cover %s %d\n", name, count; covers++ } \
+	    cover[name] += count; covers++ } \
 	  function figure(label, h, t) { printf "%-28s lines %4d/%-4d %5.1f%%   branches %4d/%-4d %5.1f%%\n", label, \
 	    h["line"], t["line"], t["line"] ? 100 * h["line"] / t["line"] : 0, \
 	    h["branch"], t["branch"], t["branch"] ? 100 * h["branch"] / t["branch"] : 0 } \
@@ -427,6 +427,7 @@ coverage-report.%:
 	    printf "points line %d/%d\npoints branch %d/%d\n", rawhit["line"], raw["line"], rawhit["branch"], raw["branch"]; \
 	    while ((getline text < summary) > 0) if (text ~ /^ *(line|branch) *:/) { \
 	      gsub(/[(),\/]/, " ", text); split(text, word, " "); printf "tool %s %d/%d\n", word[1], word[4], word[5] } \
+	    for (name in cover) printf "cover %s %d\n", name, cover[name]; \
 	    if (!covers) print "cover none 0" }' | sort > build/coverage/$*/report.txt
 	@grep -v '^\(tool\|points\) ' build/coverage/$*/report.txt | sed 's/^/       /'
 	@report=build/coverage/$*/report.txt; \
@@ -441,8 +442,9 @@ coverage-report.%:
 	  for pair in lines:$$lines branches:$$branches; do \
 	    kind=$${pair%%:*}; counts=$${pair#*:}; \
 	    $(CHECK) coverage coverage.$*.$$name.$$kind -- sh -c \
-	      'echo "$$1 $$2 hit, at least $$3% needed"; h=$${2%/*}; t=$${2#*/}; [ "$$t" -gt 0 ] && [ $$((h * 100)) -ge $$(($$3 * t)) ]' \
-	      sh $$unit $$counts $(COVERAGE_MIN); \
+	      'echo "$$1 $$2 hit, at least $$3% needed"; h=$${2%/*}; t=$${2#*/}; \
+	       if [ "$$t" -eq 0 ]; then [ "$$4" = branches ]; else [ $$((h * 100)) -ge $$(($$3 * t)) ]; fi' \
+	      sh $$unit $$counts $(COVERAGE_MIN) $$kind; \
 	  done; done; \
 	awk '$$1 == "cover" { print $$2, $$3 }' $$report | while read -r name count; do \
 	  $(CHECK) coverage coverage.$*.cover.$$name -- sh -c 'echo "$$1 hit $$2 times"; [ "$$2" -gt 0 ]' sh $$name $$count; \
