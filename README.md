@@ -89,7 +89,7 @@ A fault that adds or removes a member of a module class changes a header that ev
 
 ## Results
 
-Every figure below was measured on the scalar build by the make target named with it, except the two rows that name the vector build.
+Every figure below was measured on the scalar build by the make target named with it, except the rows that name the vector build.
 
 | Measure | Target | Result | Target measured by |
 |---|---|---|---|
@@ -104,11 +104,12 @@ Every figure below was measured on the scalar build by the make target named wit
 | Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 546 ps | `make synth` (`sta.scalar`) |
 | Flip-flop bits of the vector build, from the same stat report of its netlist | at most 18,000 | 15,706 | `make synth` (`synth.vector`) |
 | Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | 394 ps | `make synth` (`sta.vector`) |
-| Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit | 99.7% (320/321), every unit at least 97.8% | `make coverage` |
-| Branch points of the RTL covered, same tests | at least 90% in total and per unit | 97.3% (179/184), every unit at least 93.8% | `make coverage` |
-| Cover points of the test plan hit | every one | 20 of 21 (`c_wakeup_alloc` never) | `make coverage` |
+| Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit, in each build | scalar 99.7% (320/321), vector 99.7% (325/326), every unit at least 97.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
+| Branch points of the RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 97.3% (179/184), vector 97.3% (179/184), every unit at least 93.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
+| Cover points of the test plan hit | every one, in each build | 20 of 21 in each build (`c_wakeup_alloc` never) | `make coverage` |
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (about 15 cycles) | bounded to 4, 4 and 6 cycles, which reaches one restore and no walk | `make formal` |
 | Wall time of `make formal` (three proofs and three deliberate test bugs) | about 6 minutes on 8 cores | 3.5 minutes on 8 cores shared with other work (load average about 9) | `make formal` |
+| Deliberate test bugs caught | all, at most two waived with a reason | 31 of 32 killed, 1 waived as equivalent | `make mutants` |
 
 The timing figures come from the synthesized netlist with ideal clocks and no wire parasitics, so layout will take some of the slack.
 The flip-flop count is read from the flow's stat report `build/orfs/reports/asap7/grt_rename/base/synth_stat.txt`, and the timing report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
@@ -122,9 +123,13 @@ The tightest path runs from the decode group through the FP lookup count and the
 |---|---|
 | No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
 | No layout results | `make pnr` is not built yet. Timing is measured only before placement. |
-| Cover point `c_wakeup_alloc` never hit | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The check is listed in `KNOWN_ISSUES`. |
+| Cover point `c_wakeup_alloc` never hit, in either build | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The check is listed in `KNOWN_ISSUES`. |
 | Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. No proof reaches the effect of a retirement, a flush copy, a walk or a recovery after a full window, and no unbounded proof is run. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job takes 2 to 3.5 minutes of processor time. With about 22 runnable processes per 8 cores the jobs took up to 9 minutes and exceeded the 330 s `FORMAL_TIMEOUT`, so the target then passes only with `FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
-| `make ci` not timed since `make mutants` reuses its builds | The last full run took about 38 minutes on 8 cores, most of it in `make mutants`. `make synth` now runs the flow's synthesis and static timing, of both builds, which took 27 minutes for the scalar build and 31 for the vector build with a load average of about 25. `make mutants` now takes about 3,250 CPU seconds including its reference build, against about 6,000 before. Spread over 8 free cores that is about 7 minutes, but it was measured on a shared machine only. The rows whose fault changes a class header (7, 17, 23, 25, 28 and 29) recompile their whole testbench and take most of that time. |
+| `make ci` takes about 37 minutes on 8 cores | The last `.ci/run` took 2,246 s. Synthesis of the two builds runs in the background and ends last, because ABC maps the vector build for about 36 minutes (`synth.vector`, 2,171 s), while lint, test, elab, coverage, formal and mutants end after about 22 minutes. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
+| Netlist size | The scalar netlist of `make synth` has 215,396 cells (24,590 µm²), and where the area goes has not been analysed. A layout of the whole block is past the 40,000 cells that one run takes, so `make pnr` will need reduced sizes or a split into units. |
+| Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
+| Vector trace results are folded | A vector result in a trace is the exclusive or of the register's 64-bit words, so two register values with the same fold cannot be told apart by the replay. |
+| No gate-level simulation | The synthesized netlist has not been simulated, and no check starts it from unknown values. |
