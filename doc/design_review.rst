@@ -62,7 +62,7 @@ First review
      - Chained elimination decisions (mv a1, a0 behind addi a0, a0, 1 and so on) put a count read, an add and a compare per slot on the pop-index path, about 5.9 ns.
      - High
      - No decision waits on a tag computed in S2. Fresh roots count zero, map and last-departed roots are looked up from registered tags, and the group decides as one prefix.
-     - decisions checked by ``mvelim.random``; timing by ``make synth`` (``sta.scalar``), S2 worst setup slack 1,178 ps at WC
+     - decisions checked by ``mvelim.random``; timing by ``make synth`` (``sta.scalar``), S2 worst setup slack 1,203 ps at WC
    * - DR-10
      - With two checkpoints per group, throughput is 5.45 micro-ops per cycle at 20% branch density, and a search loop with three branches per group renames 3.0 per cycle.
      - High
@@ -77,12 +77,12 @@ First review
      - One-cycle retirement chains eight count updates of one tag after a count read, then compaction and the bank write, about 5.3 ns. Popping the elimination queue one edge before the count rises lets S2 see a count one too low.
      - High
      - Registered inputs, a closed-form release decision and two stages. The first writes committed maps and counts and pops the queue on one edge, the second pushes.
-     - ``mvelim.retire_mix``, ``dir_elim_retire_release``; timing by ``make synth`` (``sta.scalar``), retirement worst setup slack 1,343 ps at WC
+     - ``mvelim.retire_mix``, ``dir_elim_retire_release``; timing by ``make synth`` (``sta.scalar``), retirement worst setup slack 1,292 ps at WC
    * - DR-13
      - In the FP domain S1 holds classification, an 18-operand prefix count, the 18-to-12 crossbar, the map read and a 192:1 ready read, about 3.2 ns.
      - Medium
      - Ready bits are read in S2 from the registered map tags, and the integer domain uses fixed ports.
-     - ``make synth`` (``sta.scalar``), S1 worst setup slack 1,142 ps at WC, and 466 ps from the split decision to ``rename_decode_ready_s1``
+     - ``make synth`` (``sta.scalar``), S1 worst setup slack 1,103 ps at WC, and 546 ps from the split decision to ``rename_decode_ready_s1``
 
 Second review
 -------------

@@ -127,7 +127,7 @@ The tightest path runs from the decode group through the FP lookup count and the
 | Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. No proof reaches the effect of a retirement, a flush copy, a walk or a recovery after a full window, and no unbounded proof is run. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job takes 2 to 3.5 minutes of processor time. With about 22 runnable processes per 8 cores the jobs took up to 9 minutes and exceeded the 330 s `FORMAL_TIMEOUT`, so the target then passes only with `FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
-| `make ci` takes about 37 minutes on 8 cores | The last `.ci/run` took 2,246 s. Synthesis of the two builds runs in the background and ends last, because ABC maps the vector build for about 36 minutes (`synth.vector`, 2,171 s), while lint, test, elab, coverage, formal and mutants end after about 22 minutes. |
+| `make ci` takes about 37 minutes on 8 cores | The last `.ci/run` took 2,246 s. Synthesis of the two builds runs in the background and ends last, because ABC maps the vector build for about 36 minutes (`synth.vector`, 2,171 s), while lint, test, elab, coverage, formal and mutants end after about 20 minutes. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The scalar netlist of `make synth` has 215,396 cells (24,590 µm²), and where the area goes has not been analysed. A layout of the whole block is past the 40,000 cells that one run takes, so `make pnr` will need reduced sizes or a split into units. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
