@@ -63,7 +63,7 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
-.PHONY: all ci lint lint-vector test elab synth mutants coverage formal clean
+.PHONY: all ci lint test elab synth mutants coverage formal clean
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-formal_sim synth-run sta sta-check sta-run
 
 all: ci
@@ -82,23 +82,16 @@ ci:
 	@$(SUMMARY)
 
 # Lint
-LINT_GROUP ?= lint
-
 lint:
 	@rm -rf build/results/lint
 	@$(SUBMAKE) -j$(JOBS) -Otarget $(LINT_BUILDS:%=lint-verilator.%) $(LINT_BUILDS:%=lint-slang.%)
 	@$(SUMMARY) lint $(SUMMARY_END)
 
-lint-vector:
-	@rm -rf build/results/lint-vector
-	@$(SUBMAKE) -j2 -Otarget LINT_GROUP=lint-vector lint-verilator.vector lint-slang.vector
-	@$(SUMMARY) lint-vector $(SUMMARY_END)
-
 lint-verilator.%:
-	@$(CHECK) $(LINT_GROUP) verilator.$* -- $(VERILATOR_LINT) $($*_FILES)
+	@$(CHECK) lint verilator.$* -- $(VERILATOR_LINT) $($*_FILES)
 
 lint-slang.%:
-	@$(CHECK) $(LINT_GROUP) slang.$* -- $(SLANG) $($*_FILES)
+	@$(CHECK) lint slang.$* -- $(SLANG) $($*_FILES)
 
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
