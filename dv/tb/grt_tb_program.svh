@@ -30,8 +30,8 @@ class grt_tb_program;
     end
     for (int d = 0; d < NumDomains; d++)
       for (int r = 0; r < 32; r++) begin
-        initial_value[d][r] = (d == 0 && r == 0) ? 64'd0 : grt_tb_mix({32'(epoch), 16'(d), 16'(r)});
         if (trace != null) initial_value[d][r] = trace.initial_value[d][r];
+        else initial_value[d][r] = (d == 0 && r == 0) ? 64'd0 : grt_tb_mix({32'(epoch), 16'(d), 16'(r)});
         arch[d][r] = initial_value[d][r];
       end
     entries.delete();
