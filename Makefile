@@ -64,20 +64,17 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
 .PHONY: all ci lint test elab synth mutants coverage formal clean
+.PHONY: pnr pnr-run
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-formal_sim synth-run sta sta-check sta-run
 
 all: ci
 
 # Run every check and count the results
-# Synthesis runs beside the other checks, because it keeps one or two cores busy for most of its time.
-# Its report is printed once it ends.
+# Synthesis and layout are release checks outside CI (make synth, make pnr).
 ci:
 	@rm -rf build/results
 	@mkdir -p build/logs
-	@echo "synthesis runs in the background, its log is build/logs/ci.synth.log"
-	@$(SUBMAKE) CONTINUE=1 synth > build/logs/ci.synth.log 2>&1 & synth=$$!; \
-	for target in lint test elab coverage formal mutants; do $(SUBMAKE) CONTINUE=1 $$target; done; \
-	echo "waiting for synthesis"; wait $$synth; cat build/logs/ci.synth.log
+	@for target in lint test elab coverage formal mutants; do $(SUBMAKE) CONTINUE=1 $$target; done
 	@echo
 	@$(SUMMARY)
 
@@ -255,6 +252,25 @@ synth-run:
 	if [ -z "$$bits" ]; then echo "flip-flop bits: not parsed from $(SYNTH_STAT)"; exit 1; fi; \
 	echo "flip-flop bits: $$bits (limit $(FF_LIMIT))"; \
 	[ "$$bits" -le $(FF_LIMIT) ]
+
+# Layout through the OpenROAD flow scripts, outside CI
+# The whole block is past the flow's reach on this machine, so the layout runs the small sizes
+# (FLOW_VARIANT=small, GRT_SMALL) from the same config and SDC. Every group, retirement and
+# walk width is kept, so the S2 path and the retirement path are each inside the one run.
+PNR_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  FLOW_VARIANT=small
+PNR_DIRS := build/orfs/reports/asap7/grt_rename/small build/orfs/logs/asap7/grt_rename/small
+
+pnr:
+	@rm -rf build/results/pnr
+	@$(CHECK) pnr pnr.flow --timeout 14400 -- $(SUBMAKE) pnr-run
+	@$(CHECK) pnr pnr.report -- python3 scripts/grt_pnr_report.py $(PNR_DIRS)
+	@cat build/logs/pnr.report.log
+	@$(SUMMARY) pnr
+
+pnr-run:
+	$(PNR_ORFS) clean_all
+	$(PNR_ORFS) finish
 
 # Static timing of the synthesized netlist at the slow corner, failing on negative setup slack
 # or on a stage missing from the summary

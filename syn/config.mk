@@ -5,12 +5,17 @@ ROOT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 # Pick the file list of the build
 # The flow's base variant is the scalar build, and FLOW_VARIANT=vector selects the vector build.
+# FLOW_VARIANT=small is the layout configuration: the scalar build at the small sizes of
+# GRT_SMALL, which keep every width of the group, retirement and walk paths.
 ifeq ($(FLOW_VARIANT),vector)
 FILE_LIST := $(ROOT_DIR)/rtl/grt_vector.f
 else
 FILE_LIST := $(ROOT_DIR)/rtl/grt_scalar.f
 endif
 FILE_LIST_LINES := $(shell grep -v '^[[:space:]]*\(//\|$$\)' $(FILE_LIST))
+ifeq ($(FLOW_VARIANT),small)
+FILE_LIST_LINES += +define+GRT_SMALL
+endif
 
 # Design
 export DESIGN_NAME = grt_rename

@@ -63,8 +63,10 @@ set_output_delay -clock clk_i -min $flop_out_min [get_ports rename_status_stall_
 set_input_delay -clock clk_i -max $flop_in_max [get_ports rst_ni]
 set_input_delay -clock clk_i -min $flop_in_min [get_ports rst_ni]
 
-# Leave the reset arcs into flop reset pins untimed before placement, because the reset net
-# is still unbuffered there and drives every flop. A timing run after layout, with the reset
-# net buffered, must time these arcs. The data paths from rst_ni to the decode handshake and
-# the kill stay timed.
-set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]
+# Leave the reset arcs into flop reset pins untimed in the timing run after synthesis, which
+# sets grt_before_layout, because the reset net is still unbuffered there and drives every flop.
+# The layout flow leaves the variable unset, so it buffers the reset net and times these arcs.
+# The data paths from rst_ni to the decode handshake and the kill are always timed.
+if {[info exists ::grt_before_layout]} {
+  set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]
+}

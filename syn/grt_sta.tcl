@@ -12,6 +12,7 @@ foreach lib $::env(BC_LIB_FILES) {
 # Read the netlist and the constraints
 read_verilog $::env(STA_NETLIST)
 link_design grt_rename
+set ::grt_before_layout 1
 read_sdc $::env(STA_SDC)
 
 # Pick the pins whose names match a pattern
