@@ -69,7 +69,8 @@ The test command is
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn, with `make synth` in the background beside them, and ends with a line `N passed, N failed`.
+It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn and ends with a line `N passed, N failed`.
+Synthesis and layout are release checks that run outside `make ci`.
 `make synth` synthesizes the scalar and the vector build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on each netlist.
 The scalar build is the flow's base variant and the vector build its `vector` variant, and `make synth SYNTH_BUILDS=vector` runs one build alone.
 `make sta` repeats only the timing checks on the last netlists.
