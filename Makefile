@@ -28,14 +28,11 @@ TB_TESTS := random_int random_mix random_fp random_reset perf_int perf_redirect 
 TBV_TESTS := $(TB_TESTS) random_vector
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
+BUSY_TESTS := random wakeup_alloc bypass reset
 FORMAL_SIM_TESTS := random
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
-# Execution may wake only tags in flight and a tag is allocated only while free, so no legal
-# stimulus wakes a tag in the cycle its group allocates it.
-KNOWN_ISSUES += coverage.scalar.cover.c_wakeup_alloc
-KNOWN_ISSUES += coverage.vector.cover.c_wakeup_alloc
 
 export KNOWN_ISSUES
 
@@ -55,7 +52,7 @@ SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 
 LINT_BUILDS := scalar small checkers vector
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
-  $(MVELIM_TESTS:%=mvelim.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
+  $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
@@ -65,7 +62,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 
 .PHONY: all ci lint test elab synth mutants coverage formal clean
 .PHONY: pnr pnr-run
-.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-formal_sim synth-run sta sta-check sta-run
+.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-formal_sim synth-run sta sta-check sta-run
 
 all: ci
 
@@ -122,6 +119,9 @@ build-free_small:
 build-mvelim:
 	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
 
+build-busy:
+	@$(call build,busy_tb,grt_busy_tb,-f dv/unit/busy.f)
+
 build-formal_sim:
 	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
 
@@ -150,6 +150,9 @@ test-free_small.%: build-free_small
 
 test-mvelim.%: build-mvelim
 	@$(call run_test,mvelim.$*,build/mvelim_tb/grt_mvelim_tb,$*)
+
+test-busy.%: build-busy
+	@$(call run_test,busy.$*,build/busy_tb/grt_busy_tb,$*)
 
 # Spike replay
 # A failed or missing trace rule removes the trace, so both replays of that program fail on the missing file.
@@ -368,7 +371,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal
+	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -380,9 +383,9 @@ COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
 coverage_scalar_CHECKS := $(filter-out tbv.%,$(TEST_CHECKS))
-coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%)
+coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
-COVERAGE_CHECKS = $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS))
+COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))
 
 # Run the checks without current data, then merge and check every build
 coverage:
@@ -399,8 +402,8 @@ coverage:
 	@$(SUMMARY) coverage $(SUMMARY_END)
 
 # Merge one build, write annotated sources, and count the figures of each unit
-# A line or branch point counts once per source position and is covered when any instance in any
-# check reaches it. The points read must match the summary of verilator_coverage.
+# grt_coverage.py writes one verdict per check, and exits with 2 on a missing file or an unparsed
+# line, which fails the report check.
 coverage-report.%:
 	@mkdir -p build/coverage/$* build/logs build/results/coverage
 	@rm -rf build/coverage/$*/annotated build/coverage/$*/report.txt
@@ -415,49 +418,13 @@ coverage-report.%:
 	$(CHECK) coverage coverage.$*.merge -- sh -c 'verilator_coverage --write build/coverage/$*/merged.dat "$$@" \
 	  && verilator_coverage --write-info build/coverage/$*/merged.info build/coverage/$*/merged.dat \
 	  && verilator_coverage --annotate build/coverage/$*/annotated --annotate-min 1 build/coverage/$*/merged.dat' sh $$present
-	@tr '\001\002' '|=' < build/coverage/$*/merged.dat 2>/dev/null | awk -v summary=build/logs/coverage.$*.merge.log ' \
-	  function field(name,   n, part, i) { n = split(key, part, "|"); \
-	    for (i = 1; i <= n; i++) if (index(part[i], name "=") == 1) return substr(part[i], length(name) + 2); return "" } \
-	  $$1 != "C" { next } \
-	  { count = $$NF + 0; key = $$0; sub(/^C .|. [0-9]+$$/, "", key); sub(/. [0-9]+$$/, "", key); type = field("t") } \
-	  type == "line" || type == "branch" { unit = field("f"); units[unit] = 1; raw[type]++; if (count > 0) rawhit[type]++; \
-	    point = unit SUBSEP field("l") SUBSEP field("n") SUBSEP type SUBSEP field("o"); \
-	    if (!(point in seen)) { seen[point] = 1; total[unit, type]++; all[type]++ } \
-	    if (count > 0 && !(point in covered)) { covered[point] = 1; hit[unit, type]++; allhit[type]++ } } \
-	  type == "user" || type == "covergroup" { name = field("h"); sub(/.*u_grt_cover\./, "", name); \
-	    cover[name] += count; covers++ } \
-	  function figure(label, h, t) { printf "%-28s lines %4d/%-4d %5.1f%%   branches %4d/%-4d %5.1f%%\n", label, \
-	    h["line"], t["line"], t["line"] ? 100 * h["line"] / t["line"] : 0, \
-	    h["branch"], t["branch"], t["branch"] ? 100 * h["branch"] / t["branch"] : 0 } \
-	  END { for (unit in units) { delete uh; delete ut; \
-	      uh["line"] = hit[unit, "line"]; ut["line"] = total[unit, "line"]; \
-	      uh["branch"] = hit[unit, "branch"]; ut["branch"] = total[unit, "branch"]; figure(unit, uh, ut) } \
-	    figure("total", allhit, all); \
-	    printf "points line %d/%d\npoints branch %d/%d\n", rawhit["line"], raw["line"], rawhit["branch"], raw["branch"]; \
-	    while ((getline text < summary) > 0) if (text ~ /^ *(line|branch) *:/) { \
-	      gsub(/[(),\/]/, " ", text); split(text, word, " "); printf "tool %s %d/%d\n", word[1], word[4], word[5] } \
-	    for (name in cover) printf "cover %s %d\n", name, cover[name]; \
-	    if (!covers) print "cover none 0" }' | sort > build/coverage/$*/report.txt
-	@grep -v '^\(tool\|points\) ' build/coverage/$*/report.txt | sed 's/^/       /'
-	@report=build/coverage/$*/report.txt; \
-	for kind in line branch; do \
-	  tool=$$(awk -v kind=$$kind '$$1 == "tool" && $$2 == kind { print $$3 }' $$report); \
-	  points=$$(awk -v kind=$$kind '$$1 == "points" && $$2 == kind { print $$3 }' $$report); \
-	  $(CHECK) coverage coverage.$*.$$kind.summary -- sh -c \
-	    'echo "verilator_coverage $$1, points read $$2"; [ -n "$$1" ] && [ "$$1" = "$$2" ]' sh "$$tool" "$$points"; \
-	done; \
-	awk '$$2 == "lines" { print $$1, $$3, $$6 }' $$report | while read -r unit lines branches; do \
-	  name=$$(basename $$unit .sv); \
-	  for pair in lines:$$lines branches:$$branches; do \
-	    kind=$${pair%%:*}; counts=$${pair#*:}; \
-	    $(CHECK) coverage coverage.$*.$$name.$$kind -- sh -c \
-	      'echo "$$1 $$2 hit, at least $$3% needed"; h=$${2%/*}; t=$${2#*/}; \
-	       if [ "$$t" -eq 0 ]; then [ "$$4" = branches ]; else [ $$((h * 100)) -ge $$(($$3 * t)) ]; fi' \
-	      sh $$unit $$counts $(COVERAGE_MIN) $$kind; \
-	  done; done; \
-	awk '$$1 == "cover" { print $$2, $$3 }' $$report | while read -r name count; do \
-	  $(CHECK) coverage coverage.$*.cover.$$name -- sh -c 'echo "$$1 hit $$2 times"; [ "$$2" -gt 0 ]' sh $$name $$count; \
-	done
+	@$(CHECK) coverage coverage.$*.report -- sh -c '$(PYTHON) scripts/grt_coverage.py --build $* --min $(COVERAGE_MIN) \
+	  --summary build/logs/coverage.$*.merge.log --verdicts build/coverage/$*/report.txt build/coverage/$*/merged.dat; \
+	  [ $$? -le 1 ] && [ -f build/coverage/$*/report.txt ]'
+	@sed 's/^/       /' build/logs/coverage.$*.report.log
+	@[ ! -f build/coverage/$*/report.txt ] || while read -r verdict name detail <&3; do \
+	  $(CHECK) coverage $$name -- sh -c 'echo "$$2"; [ "$$1" = PASS ]' sh "$$verdict" "$$detail"; \
+	done 3< build/coverage/$*/report.txt
 
 # Formal proofs of the small configuration, each with a deliberate test bug that must fail it
 FORMAL_PROOFS := tag_state tag_alloc map_recovery

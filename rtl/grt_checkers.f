@@ -7,3 +7,4 @@ rtl/checkers/grt_retire_checker.sv
 rtl/checkers/grt_recover_checker.sv
 rtl/checkers/grt_rename_checker.sv
 rtl/checkers/grt_cover.sv
+rtl/checkers/grt_busy_cover.sv

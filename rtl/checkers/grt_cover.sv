@@ -18,7 +18,6 @@ module grt_cover
     input logic rename_decode_ready_s1,
     input logic [DecodeWidth-1:0] rename_decode_take_s1,
     input logic rename_dispatch_advance_s2,
-    input grt_wakeup_t [NumDomains-1:0][WakeupWidth-1:0] exec_rename_wakeup_wb,
     input logic branch_redirect_valid_ex,
     input logic branch_redirect_checkpoint_ex,
     input grt_rob_entry_t [RetireWidth-1:0] rob_rename_retire_rt,
@@ -32,8 +31,6 @@ module grt_cover
     input grt_steer_group_t rename_group_s2_q,
     input grt_rename_uop_t [DecodeWidth-1:0] rename_uop_s2,
     // Unit boundaries
-    input logic [NumDomains-1:0][DecodeWidth-1:0] rename_alloc_s2,
-    input grt_tag_t [NumDomains-1:0][DecodeWidth-1:0] free_rename_tag_s2,
     input logic [IntCountBits-1:0] int_free_count,
     input logic [NumDomains-1:0][DecodeWidth-1:0] mvelim_rename_eliminated_s2,
     input grt_tag_t [NumDomains-1:0][DecodeWidth-1:0] mvelim_rename_tag_s2,
@@ -493,27 +490,7 @@ module grt_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni) shared_root_s2);
 
   // ---------------------------------------------------------------------------
-  // Ready bits and reset
-
-  // Wakeup of a tag in the cycle its group allocates it
-  logic wakeup_alloc_s2;
-
-  always_comb begin
-    wakeup_alloc_s2 = 1'b0;
-    for (int domain = 0; domain < NumDomains; domain++) begin
-      for (int slot = 0; slot < DecodeWidth; slot++) begin
-        for (int port = 0; port < WakeupWidth; port++) begin
-          wakeup_alloc_s2 |= rename_alloc_s2[domain][slot]
-              && exec_rename_wakeup_wb[domain][port].valid
-              && exec_rename_wakeup_wb[domain][port].tag == free_rename_tag_s2[domain][slot];
-        end
-      end
-    end
-    wakeup_alloc_s2 &= rename_dispatch_advance_s2;
-  end
-
-  c_wakeup_alloc :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) wakeup_alloc_s2);
+  // Reset
 
   // Reset asserted while a group is offered and another waits in S2
   c_reset_traffic :
@@ -530,7 +507,6 @@ bind grt_rename grt_cover u_grt_cover (
     .rename_decode_ready_s1            (rename_decode_ready_s1),
     .rename_decode_take_s1             (rename_decode_take_s1),
     .rename_dispatch_advance_s2        (rename_dispatch_advance_s2),
-    .exec_rename_wakeup_wb             (exec_rename_wakeup_wb),
     .branch_redirect_valid_ex          (branch_rename_redirect_ex.valid),
     .branch_redirect_checkpoint_ex     (branch_rename_redirect_ex.checkpoint_valid),
     .rob_rename_retire_rt              (rob_rename_retire_rt),
@@ -542,8 +518,6 @@ bind grt_rename grt_cover u_grt_cover (
     .rename_valid_s2_q                 (rename_valid_s2_q),
     .rename_group_s2_q                 (rename_group_s2_q),
     .rename_uop_s2                     (rename_uop_s2),
-    .rename_alloc_s2                   (rename_alloc_s2),
-    .free_rename_tag_s2                (free_rename_tag_s2),
     .int_free_count                    (g_domain[0].free_status_count),
     .mvelim_rename_eliminated_s2       (mvelim_rename_eliminated_s2),
     .mvelim_rename_tag_s2              (mvelim_rename_tag_s2),
