@@ -153,7 +153,7 @@ Ports
    * - ``exec_rename_wakeup_wb``
      - in
      - ``grt_wakeup_t [domains][6]``
-     - physical registers written back in this cycle
+     - physical registers written back in this cycle, each tag on at most one port of its domain
    * - ``branch_rename_resolve_ex``
      - in
      - ``grt_checkpoint_ref_t [2]``
@@ -485,6 +485,7 @@ Ready bits
 A group hit reads ``rename_busy_slot_ready_s2`` of the producing slot, which is the ready bit of an eliminated move's source and low for every other slot.
 The top forms it from ``busy_mvelim_root_ready_s2``, the ready bit of each lookup's map or last-departed source (low for a group hit), so that no combinational path runs from a port's result back into it.
 On ``rename_busy_commit_s2`` it clears the allocated tags and loads its last-departed ready bits from ``rename_busy_slot_ready_s2``.
+Its checker requires what the top guarantees: no tag on two wakeup ports in one cycle and no tag allocated to two slots of one commit.
 
 Recovery
 ~~~~~~~~

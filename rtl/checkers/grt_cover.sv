@@ -155,7 +155,8 @@ module grt_cover
         fp_sources += int'(decode_rename_uop_s1[slot].src[source].valid
                            && decode_rename_uop_s1[slot].src[source].domain == GRT_DOMAIN_FP);
       end
-      needs_checkpoint = decode_rename_uop_s1[slot].branch inside {GRT_BRANCH_COND, GRT_BRANCH_JALR};
+      needs_checkpoint =
+          decode_rename_uop_s1[slot].branch inside {GRT_BRANCH_COND, GRT_BRANCH_JALR};
       if (rename_decode_take_s1[slot]) begin
         fp_lookups_taken += fp_sources;
         branches_taken += int'(needs_checkpoint);
