@@ -65,6 +65,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 
 .PHONY: all ci lint test elab synth mutants coverage formal clean
 .PHONY: pnr pnr-run
+.PHONY: area area-run area-report
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-formal_sim synth-run sta sta-check sta-run
 
 all: ci
@@ -272,6 +273,33 @@ pnr-run:
 	$(PNR_ORFS) clean_all
 	$(PNR_ORFS) finish
 
+# Area by unit and structure, outside CI
+# The scalar build is synthesized again with every module kept (the flow's hier variant), and
+# grt_area.py sums each instance and shares its cells out to the registers and output ports they
+# feed. The flat netlist of make synth is shared out the same way, so it must be current.
+AREA_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  FLOW_VARIANT=hier SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+AREA_HIER_NETLIST := build/orfs/results/asap7/grt_rename/hier/1_2_yosys.v
+AREA_FLAT_NETLIST := build/orfs/results/asap7/grt_rename/base/1_2_yosys.v
+
+area:
+	@rm -rf build/results/area
+	@$(CHECK) area area.synth --timeout 3600 -- $(SUBMAKE) area-run
+	@$(CHECK) area area.hier -- $(SUBMAKE) AREA_NETLIST=$(AREA_HIER_NETLIST) AREA_REPORT=build/area/hier.txt area-report
+	@$(CHECK) area area.flat -- $(SUBMAKE) AREA_NETLIST=$(AREA_FLAT_NETLIST) AREA_REPORT=build/area/flat.txt area-report
+	@sed -n '/^total area/p; /^== units/,/^$$/p' build/area/hier.txt 2>/dev/null || echo "unit table: not found"
+	@$(SUMMARY) area
+
+area-run:
+	$(AREA_ORFS) clean_synth
+	$(AREA_ORFS) synth
+
+area-report:
+	@test -s $(AREA_NETLIST) || { echo "no netlist $(AREA_NETLIST), run make synth SYNTH_BUILDS=scalar first"; exit 1; }
+	@libs=$$($(AREA_ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	if [ -z "$$libs" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
+	python3 scripts/grt_area.py $(AREA_NETLIST) $(AREA_REPORT) --libs "$$libs"
+
 # Static timing of the synthesized netlist at the slow corner, failing on negative setup slack
 # or on a stage missing from the summary
 STA_REPORT = $($(SYNTH_BUILD)_STA_REPORT)
@@ -368,7 +396,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal
+	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
