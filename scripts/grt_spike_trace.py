@@ -338,7 +338,6 @@ MEMORY_COMPRESSED = {"c.fld", "c.lw", "c.ld", "c.fsd", "c.sw", "c.sd", "c.fldsp"
 LOG_LINE = re.compile(r"core\s+\d+: \d 0x([0-9a-f]{16}) \(0x([0-9a-f]{4}|[0-9a-f]{8})\)(.*)")
 REGISTER = re.compile(r"[xfv]\d+")
 VECTOR_STATE = re.compile(r"e(\d+) m(f?)(\d+) l\d+")
-MASK = (1 << 64) - 1
 
 
 def field(word, name):
@@ -512,14 +511,6 @@ def logged_type(state):
     return int(state[1]), lmul
 
 
-def fold(value):
-    result = 0
-    while value:
-        result ^= value & MASK
-        value >>= 64
-    return result
-
-
 def register(word, operand):
     domain, name = operand.split(".")
     if name in FIXED_REGISTERS:
@@ -637,18 +628,21 @@ def convert(log_path, trace_path):
             result = "-" if dest == "-" else "0" * 16
         elif dest[0] == "v":
             # A register of the group that Spike did not log kept its value
-            values = []
             for register_name in registers:
                 if register_name in writes:
                     value = writes[register_name]
                     whole = re.fullmatch(r"0x(?:[0-9a-f]{16})+", value)
-                    if not whole or len(value) != (vector_digits or len(value)):
+                    digits = len(value) - 2
+                    if not whole or digits != (vector_digits or digits):
                         sys.exit(f"{where}: no whole register logged for {register_name} "
                                  f"of {mnemonic}")
-                    vector_digits = len(value)
-                    vector_file[register_name] = int(value, 16)
-                values.append(f"{fold(vector_file.get(register_name, 0)):016x}")
-            result = ",".join(values)
+                    vector_digits = digits
+                    vector_file[register_name] = value[2:]
+            if vector_digits is None:
+                sys.exit(f"{where}: {mnemonic} comes before any logged vector register, "
+                         "so VLEN is unknown")
+            result = ",".join(vector_file.get(register_name, "0" * vector_digits)
+                              for register_name in registers)
         elif dest in writes and re.fullmatch(r"0x[0-9a-f]{16}", writes[dest]):
             result = writes[dest][2:]
         else:
@@ -673,7 +667,8 @@ def convert(log_path, trace_path):
     total = counts["all"]
     shown = ["moves", "branches"] + ["vector", "masked"] * (counts["vector"] > 0)
     shares = ", ".join(f"{key} {100 * counts[key] / total:.1f}%" for key in shown)
-    print(f"{name}: {total} instructions, {shares}")
+    width = f", VLEN {4 * vector_digits}" if vector_digits else ""
+    print(f"{name}: {total} instructions, {shares}{width}")
 
 
 if __name__ == "__main__":

@@ -6,7 +6,7 @@ class grt_tb_exec;
   grt_tb_random rng;
 
   // Physical value files
-  bit [63:0] value[NumDomains][256];
+  grt_tb_value_t value[NumDomains][256];
   bit written[NumDomains][256];
   int wake_cycle[NumDomains][256];
 
@@ -28,7 +28,7 @@ class grt_tb_exec;
   function void restart();
     for (int d = 0; d < NumDomains; d++)
       for (int t = 0; t < 256; t++) begin
-        value[d][t] = 64'd0;
+        value[d][t] = '0;
         written[d][t] = 1'b1;
         wake_cycle[d][t] = -1;
       end
@@ -137,12 +137,12 @@ class grt_tb_exec;
 
   // Read the sources by tag and check them against program order
   function void issue(grt_tb_uop uop, int cycle);
-    bit [63:0] values[NumSources];
+    grt_tb_value_t values[NumSources];
     grt_src_out_t source;
     int d;
     int latency;
     for (int k = 0; k < NumSources; k++) begin
-      values[k] = 64'd0;
+      values[k] = '0;
       source = uop.renamed.src[k];
       if (!source.valid) continue;
       d = int'(source.domain);

@@ -4,8 +4,8 @@ class grt_tb_program;
   grt_tb_knobs knobs;
   grt_tb_random rng;
   int epoch;
-  bit [63:0] initial_value[NumDomains][32];
-  bit [63:0] arch[NumDomains][32];
+  grt_tb_value_t initial_value[NumDomains][32];
+  grt_tb_value_t arch[NumDomains][32];
   grt_tb_inst entries[$];
   int base;
   int burst;
@@ -31,7 +31,7 @@ class grt_tb_program;
     for (int d = 0; d < NumDomains; d++)
       for (int r = 0; r < 32; r++) begin
         if (trace != null) initial_value[d][r] = trace.initial_value[d][r];
-        else initial_value[d][r] = (d == 0 && r == 0) ? 64'd0 : grt_tb_mix({32'(epoch), 16'(d), 16'(r)});
+        else initial_value[d][r] = fresh_value(d, r);
         arch[d][r] = initial_value[d][r];
       end
     entries.delete();
@@ -42,6 +42,14 @@ class grt_tb_program;
     foreach (last_move_dest[d]) last_move_dest[d] = -1;
   endfunction
 
+  // Draw a starting value, every word of it for a vector register
+  function grt_tb_value_t fresh_value(int d, int r);
+    bit [63:0] hash;
+    if (d == 0 && r == 0) return '0;
+    hash = grt_tb_mix({32'(epoch), 16'(d), 16'(r)});
+    return d == int'(GRT_DOMAIN_VEC) ? grt_tb_inst::spread(hash) : grt_tb_value_t'(hash);
+  endfunction
+
   // Return the correct-path micro-op at a position, generating it in order
   function grt_tb_inst at(int pos);
     grt_tb_inst inst;
@@ -50,7 +58,7 @@ class grt_tb_program;
       inst = script.size() != 0 ? script.pop_front() : make_random();
       inst.pos = base + entries.size();
       inst.hash_id = grt_tb_mix({32'(epoch), 32'(inst.pos)});
-      execute(inst);
+      inst.execute(arch);
       entries.push_back(inst);
     end
     return entries[pos - base];
@@ -83,18 +91,6 @@ class grt_tb_program;
     inst = wrong_script.size() != 0 ? wrong_script.pop_front() : make_random();
     inst.hash_id = grt_tb_mix(~64'(uid));
     return inst;
-  endfunction
-
-  // Execute in program order
-  function void execute(grt_tb_inst inst);
-    grt_operand_t operand;
-    for (int k = 0; k < NumSources; k++) begin
-      operand = inst.decode.src[k];
-      inst.source_value[k] = grt_tb_renamed(operand) ? arch[int'(operand.domain)][operand.index] : 64'd0;
-    end
-    inst.result = inst.compute(inst.source_value);
-    operand = inst.decode.dest;
-    if (grt_tb_renamed(operand)) arch[int'(operand.domain)][operand.index] = inst.result;
   endfunction
 
   // Pick registers, often from a small hot set to build dependencies

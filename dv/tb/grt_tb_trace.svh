@@ -3,9 +3,9 @@
 class grt_tb_trace;
   string path;
   int line_number;
-  bit [63:0] initial_value[NumDomains][32];
+  grt_tb_value_t initial_value[NumDomains][32];
   bit initialized[NumDomains][32];
-  bit [63:0] arch[NumDomains][32];
+  grt_tb_value_t arch[NumDomains][32];
   grt_tb_inst entries[$];
 
   function void fail(string message);
@@ -58,17 +58,23 @@ class grt_tb_trace;
     return -1;
   endfunction
 
-  function bit [63:0] parse_hex(string text, string what);
-    bit [63:0] value;
+  // Parse exactly bits / 4 hex digits, most significant first
+  function grt_tb_value_t parse_hex(string text, string what, int bits = 64);
+    grt_tb_value_t value;
     int nibble;
-    if (text.len() != 16) fail($sformatf("%s \"%s\" is not 16 hex digits", what, text));
+    if (text.len() != bits / 4) fail($sformatf("%s \"%s\" is not %0d hex digits", what, text, bits / 4));
     value = '0;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < bits / 4; i++) begin
       nibble = digit(text[i], 1'b1);
-      if (nibble < 0) fail($sformatf("%s \"%s\" is not 16 hex digits", what, text));
-      value = {value[59:0], 4'(nibble)};
+      if (nibble < 0) fail($sformatf("%s \"%s\" is not %0d hex digits", what, text, bits / 4));
+      value = {value[ValueBits-5:0], 4'(nibble)};
     end
     return value;
+  endfunction
+
+  // A vector register holds VLEN bits, every other register 64
+  function int value_bits(grt_operand_t operand);
+    return operand.valid && operand.domain == GRT_DOMAIN_VEC ? VectorLength : 64;
   endfunction
 
   // Parse x<n>, f<n> or v<n>, n in decimal without leading zeros
@@ -97,11 +103,11 @@ class grt_tb_trace;
 
   function void read_init(string fields[$]);
     grt_operand_t operand;
-    bit [63:0] value;
+    grt_tb_value_t value;
     int d;
     if (entries.size() != 0) fail("init line after the first micro-op");
     operand = parse_register(fields[1]);
-    value = parse_hex(fields[2], "value");
+    value = parse_hex(fields[2], "value", value_bits(operand));
     if (!operand.valid) fail("init without a register");
     d = int'(operand.domain);
     if (initialized[d][operand.index]) fail($sformatf("second init of %s", fields[1]));
@@ -111,13 +117,13 @@ class grt_tb_trace;
   endfunction
 
   // Split a vector result on commas, one value per register of the group
-  function void parse_results(string text, ref bit [63:0] results[$]);
+  function void parse_results(string text, int bits, ref grt_tb_value_t results[$]);
     int start;
     results.delete();
     start = 0;
     for (int i = 0; i <= text.len(); i++)
       if (i == text.len() || text[i] == ",") begin
-        results.push_back(parse_hex(text.substr(start, i - 1), "result"));
+        results.push_back(parse_hex(text.substr(start, i - 1), "result", bits));
         start = i + 1;
       end
   endfunction
@@ -125,7 +131,7 @@ class grt_tb_trace;
   // Crack a line into one micro-op per register of its group, in program order
   function void read_entry(string fields[$]);
     grt_decode_uop_t decode;
-    bit [63:0] results[$];
+    grt_tb_value_t results[$];
     int group_size;
     bit masked;
     bit vector;
@@ -183,10 +189,10 @@ class grt_tb_trace;
     // Logged results, one per register of a vector destination
     if (fields[8] == "-") begin
       if (decode.dest.valid) fail("destination without a result");
-      for (int i = 0; i < group_size; i++) results.push_back(64'd0);
+      for (int i = 0; i < group_size; i++) results.push_back('0);
     end else begin
       if (!decode.dest.valid) fail("result without a destination");
-      parse_results(fields[8], results);
+      parse_results(fields[8], value_bits(decode.dest), results);
       if (results.size() != group_size)
         fail($sformatf("%0d results for a group of %0d registers", results.size(), group_size));
     end
@@ -211,23 +217,18 @@ class grt_tb_trace;
   endfunction
 
   // Execute one micro-op against the architectural state
-  function void add_entry(string fields[$], grt_decode_uop_t decode, bit [63:0] result, int part);
+  function void add_entry(string fields[$], grt_decode_uop_t decode, grt_tb_value_t result, int part);
     grt_tb_inst inst;
-    grt_operand_t operand;
     inst = new();
     inst.name = $sformatf("%s pc %s line %0d%s", fields[1], fields[0], line_number,
                           part < 0 ? "" : $sformatf(" part %0d", part));
     inst.pos = entries.size();
     inst.decode = decode;
     inst.result = result;
+    inst.logged = 1'b1;
     if (!grt_tb_renamed(inst.decode.dest) && inst.decode.dest.valid && inst.result != 0)
       fail("x0 written with a nonzero result");
-
-    // Read the sources as program order leaves them
-    for (int k = 0; k < NumSources; k++) begin
-      operand = inst.decode.src[k];
-      inst.source_value[k] = grt_tb_renamed(operand) ? arch[int'(operand.domain)][operand.index] : 64'd0;
-    end
+    inst.execute(arch);
 
     // Moves within a domain copy their source, which an eliminated move relies on
     if (inst.decode.move) begin
@@ -240,43 +241,8 @@ class grt_tb_trace;
       end
     end
 
-    // Pick the hash seed so that the execution model computes exactly the logged result
-    inst.hash_id = seed_for(inst);
+    // The execution model must compute exactly the logged result
     if (inst.compute(inst.source_value) != inst.result) fail("testbench: no hash seed gives the logged result");
-
-    operand = inst.decode.dest;
-    if (grt_tb_renamed(operand)) arch[int'(operand.domain)][operand.index] = inst.result;
     entries.push_back(inst);
   endfunction
-
-  // Undo the source steps of grt_tb_inst::compute from the result back to the seed
-  function bit [63:0] seed_for(grt_tb_inst inst);
-    bit [63:0] hash;
-    hash = inst.result;
-    for (int k = NumSources - 1; k >= 0; k--)
-      if (inst.decode.src[k].valid) hash = grt_tb_unmix(hash) ^ (inst.source_value[k] + 64'(k + 1));
-    return grt_tb_unmix(hash);
-  endfunction
 endclass
-
-// Inverse of grt_tb_mix
-function automatic bit [63:0] grt_tb_unshift(bit [63:0] value, int shift);
-  bit [63:0] x;
-  x = value;
-  for (int i = 0; i < 64 / shift + 1; i++) x = value ^ (x >> shift);
-  return x;
-endfunction
-
-function automatic bit [63:0] grt_tb_odd_inverse(bit [63:0] value);
-  bit [63:0] x;
-  x = value;
-  for (int i = 0; i < 5; i++) x = x * (64'd2 - value * x);
-  return x;
-endfunction
-
-function automatic bit [63:0] grt_tb_unmix(bit [63:0] value);
-  bit [63:0] x;
-  x = grt_tb_unshift(value, 31);
-  x = grt_tb_unshift(x * grt_tb_odd_inverse(64'h94d049bb133111eb), 27);
-  return grt_tb_unshift(x * grt_tb_odd_inverse(64'hbf58476d1ce4e5b9), 30);
-endfunction

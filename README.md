@@ -131,5 +131,4 @@ The tightest path runs from the decode group through the FP lookup count and the
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The scalar netlist of `make synth` has 215,396 cells (24,590 µm²), and where the area goes has not been analysed. A layout of the whole block is past the 40,000 cells that one run takes, so `make pnr` will need reduced sizes or a split into units. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
-| Vector trace results are folded | A vector result in a trace is the exclusive or of the register's 64-bit words, so two register values with the same fold cannot be told apart by the replay. |
 | No gate-level simulation | The synthesized netlist has not been simulated, and no check starts it from unknown values. |
