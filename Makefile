@@ -260,11 +260,17 @@ synth-run:
 PNR_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   FLOW_VARIANT=small
 PNR_DIRS := build/orfs/reports/asap7/grt_rename/small build/orfs/logs/asap7/grt_rename/small
+PNR_RESULTS := build/orfs/results/asap7/grt_rename/small
+PNR_PERIOD := 3125
 
+# Check the final layout even after a failed flow, so that every missing report is listed.
+# The report times WC and BC again on 6_final.odb with the flow's SPEF, because the flow's
+# own timing report gives only the worst over both corners.
 pnr:
 	@rm -rf build/results/pnr
 	@$(CHECK) pnr pnr.flow --timeout 14400 -- $(SUBMAKE) pnr-run
-	@$(CHECK) pnr pnr.report -- python3 scripts/grt_pnr_report.py $(PNR_DIRS)
+	@$(CHECK) pnr pnr.report --timeout 3600 -- python3 scripts/grt_pnr_report.py $(PNR_DIRS) \
+	  --results $(PNR_RESULTS) --period $(PNR_PERIOD) --corners "WC BC" --sta-log build/logs/pnr.sta.log
 	@cat build/logs/pnr.report.log
 	@$(SUMMARY) pnr
 
