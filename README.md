@@ -53,11 +53,11 @@ Software sees no register of this block, so there is no register header.
 |---|---|
 | `rtl/` | RTL, file lists `grt_scalar.f` and `grt_vector.f`, bound checkers in `rtl/checkers/` listed in `grt_checkers.f`, lint waivers in `grt_lint.vlt` |
 | `dv/tb/` | top-level testbench with behavioral decoder, dispatch and reorder buffer, execution units, branch unit and reference model |
-| `dv/unit/` | unit testbenches of the free list and of move elimination |
+| `dv/unit/` | unit testbenches of the free list, move elimination and the ready bits |
 | `dv/mutants/` | table of deliberate test bugs |
 | `dv/grt_coverage.vlt` | coverage exclusions, each with its reason |
 | `dv/formal/` | formal harness, SymbiYosys tasks, proof script and the random simulation of the harness |
-| `doc/` | specification, design review and formal proofs |
+| `doc/` | specification, design review, formal proofs and area breakdown |
 | `syn/` | Yosys script for elaboration checks, flow settings (`config.mk`), timing constraints and the static timing script |
 | `scripts/` | check runner, summary and mutant scripts |
 
@@ -107,7 +107,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | 394 ps | `make synth` (`sta.vector`) |
 | Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit, in each build | scalar 99.7% (320/321), vector 99.7% (325/326), every unit at least 97.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
 | Branch points of the RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 97.3% (179/184), vector 97.3% (179/184), every unit at least 93.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
-| Cover points of the test plan hit | every one, in each build | 20 of 21 in each build (`c_wakeup_alloc` never) | `make coverage` |
+| Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (about 15 cycles) | bounded to 4, 4 and 6 cycles, which reaches one restore and no walk | `make formal` |
 | Wall time of `make formal` (three proofs and three deliberate test bugs) | about 6 minutes on 8 cores | 3.5 minutes on 8 cores shared with other work (load average about 9) | `make formal` |
 | Deliberate test bugs caught | all, at most two waived with a reason | 31 of 32 killed, 1 waived as equivalent | `make mutants` |
@@ -124,12 +124,12 @@ The tightest path runs from the decode group through the FP lookup count and the
 |---|---|
 | No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
 | No layout results | `make pnr` is not built yet. Timing is measured only before placement. |
-| Cover point `c_wakeup_alloc` never hit, in either build | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The check is listed in `KNOWN_ISSUES`. |
+| Cover point `c_wakeup_alloc` is hit only by a unit test | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The `busy.*` unit tests of `grt_busy` hit it. |
 | Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. No proof reaches the effect of a retirement, a flush copy, a walk or a recovery after a full window, and no unbounded proof is run. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job takes 2 to 3.5 minutes of processor time. With about 22 runnable processes per 8 cores the jobs took up to 9 minutes and exceeded the 330 s `FORMAL_TIMEOUT`, so the target then passes only with `FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | `make ci` takes about 37 minutes on 8 cores | The last `.ci/run` took 2,246 s. Synthesis of the two builds runs in the background and ends last, because ABC maps the vector build for about 36 minutes (`synth.vector`, 2,171 s), while lint, test, elab, coverage, formal and mutants end after about 20 minutes. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
-| Netlist size | The scalar netlist of `make synth` has 215,396 cells (24,590 µm²), and where the area goes has not been analysed. A layout of the whole block is past the 40,000 cells that one run takes, so `make pnr` will need reduced sizes or a split into units. |
+| Netlist size | The scalar netlist of `make synth` has 216,171 cells (24,704 µm²). The sharer counts of move elimination and the checkpoint maps each take about a fifth of it, and [doc/area.rst](doc/area.rst) lists the measured breakdown (`make area`) and the ways to reduce it. None of them is made in this release. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | No gate-level simulation | The synthesized netlist has not been simulated, and no check starts it from unknown values. |
