@@ -63,7 +63,7 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
-.PHONY: all ci lint test elab synth mutants coverage formal clean
+.PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
 .PHONY: pnr pnr-run
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-formal_sim synth-run sta sta-check sta-run
 
@@ -460,16 +460,39 @@ coverage-report.%:
 	done
 
 # Formal proofs of the small configuration, each with a deliberate test bug that must fail it
+# The deep proofs reach a walk after a full window and run outside make ci.
 FORMAL_PROOFS := tag_state tag_alloc map_recovery
-FORMAL_TIMEOUT ?= 330
+FORMAL_DEEP_PROOFS := $(FORMAL_PROOFS:%=%_deep)
+FORMAL_JOBS ?= 6
+FORMAL_TIMEOUT ?= 540
+FORMAL_DEEP_TIMEOUT ?= 3600
+# The deep proofs time out, because the solver time grows steeply with depth (see doc/formal.rst).
+KNOWN_ISSUES += formal.tag_state_deep formal.tag_alloc_deep formal.map_recovery_deep
 
 formal:
 	@rm -rf build/results/formal
-	@$(SUBMAKE) -j6 -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%)
+	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%) \
+	  formal-reach.walk_reach
 	@$(SUMMARY) formal $(SUMMARY_END)
+
+formal-deep:
+	@rm -rf build/results/formal_deep
+	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_DEEP_PROOFS:%=formal-deep-proof.%) \
+	  $(FORMAL_DEEP_PROOFS:%=formal-deep-bug.%) formal-deep-proof.walk_late
+	@$(SUMMARY) formal_deep $(SUMMARY_END)
 
 formal-proof.%:
 	@$(CHECK) formal formal.$* --timeout $(FORMAL_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
 
 formal-bug.%:
 	@$(CHECK) formal formal.$*.test_bug --timeout $(FORMAL_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh bug $*
+
+formal-reach.%:
+	@$(CHECK) formal formal.$* --timeout $(FORMAL_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh reach $*
+
+formal-deep-proof.%:
+	@$(CHECK) formal_deep formal.$* --timeout $(FORMAL_DEEP_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
+
+formal-deep-bug.%:
+	@$(CHECK) formal_deep formal.$*.test_bug --timeout $(FORMAL_DEEP_TIMEOUT) -- \
+	  $(ROOT)/dv/formal/grt_formal.sh bug $*

@@ -2,27 +2,43 @@
 tag_state
 tag_alloc
 map_recovery
-walk_cover
+tag_state_deep
+tag_alloc_deep
+map_recovery_deep
+walk_reach
+walk_late
 
 [options]
-tag_state: mode bmc
-tag_alloc: mode bmc
-map_recovery: mode bmc
-walk_cover: mode cover
+mode bmc
 tag_state: depth 4
 tag_alloc: depth 4
 map_recovery: depth 6
-walk_cover: depth 18
+tag_state_deep: depth 14
+tag_alloc_deep: depth 14
+map_recovery_deep: depth 14
+walk_reach: depth 14
+walk_reach: skip 13
+walk_late: depth 13
 
 [engines]
-~walk_cover: abc bmc3
-walk_cover: smtbmc yices
+tag_state: abc bmc3
+tag_alloc: abc bmc3
+map_recovery: abc bmc3
+tag_state_deep: abc bmc3
+tag_alloc_deep: abc bmc3
+map_recovery_deep: abc bmc3
+walk_reach: smtbmc yices
+walk_late: smtbmc yices
 
 [script]
 tag_state: read_slang -D GRT_FORMAL_TAG_STATE -f formal.f
 tag_alloc: read_slang -D GRT_FORMAL_TAG_ALLOC -f formal.f
 map_recovery: read_slang -D GRT_FORMAL_MAP_RECOVERY -f formal.f
-walk_cover: read_slang -D GRT_FORMAL_WALK_COVER -f formal.f
+tag_state_deep: read_slang -D GRT_FORMAL_TAG_STATE -f formal.f
+tag_alloc_deep: read_slang -D GRT_FORMAL_TAG_ALLOC -f formal.f
+map_recovery_deep: read_slang -D GRT_FORMAL_MAP_RECOVERY -f formal.f
+walk_reach: read_slang -D GRT_FORMAL_WALK_LATE -D GRT_FORMAL_WALK_GUIDE -f formal.f
+walk_late: read_slang -D GRT_FORMAL_WALK_LATE -f formal.f
 prep -top grt_formal_harness
 
 [files]

@@ -1,15 +1,22 @@
 #!/usr/bin/env bash
-# Run one formal proof, or one deliberate test bug that must make it fail
+# Run one formal check, or one deliberate test bug that must make its proof fail
 set -u
 
+usage='usage: grt_formal.sh proof|bug|reach CHECK'
 root=$(cd "$(dirname "$0")/../.." && pwd)
-mode=${1:?usage: grt_formal.sh proof|bug PROOF}
-proof=${2:?usage: grt_formal.sh proof|bug PROOF}
-work=$PWD/build/formal/$mode.$proof
+mode=${1:?$usage}
+check=${2:?$usage}
+work=$PWD/build/formal/$mode.$check
 tree=$root
+sby_file=$root/dv/formal/grt_formal.sby
+case $mode in
+  proof|bug|reach) ;;
+  *) echo "$usage"; exit 2 ;;
+esac
 
 # Name the bug of each proof and the assertions that must catch it
-case $proof in
+# A deep proof keeps the bug of its shallow proof.
+case ${check%_deep} in
   tag_state)
     file=rtl/grt_mvelim.sv
     old='queue_d[e] |= root_tag[i] & {TagBits{hit}};'
@@ -25,8 +32,13 @@ case $proof in
     old='assign checkpoint_value_s2[a][r] = slot_later ? slot_tag : speculative_map_q[r];'
     new='assign checkpoint_value_s2[a][r] = speculative_map_q[r];'
     catch='a_recovered_map|a_committed_map' ;;
-  *) echo "unknown proof $proof"; exit 2 ;;
+  walk_reach|walk_late)
+    [ "$mode" = bug ] && { echo "$check has no deliberate test bug"; exit 2; }
+    catch='a_full_walk_late' ;;
+  *) echo "unknown check $check"; exit 2 ;;
 esac
+depth=$(sed -n "s/^$check: depth //p" "$sby_file")
+[ -n "$depth" ] || { echo "no depth for $check in $sby_file"; exit 2; }
 
 rm -rf "$work"
 mkdir -p "$work"
@@ -48,20 +60,29 @@ open(path, "w").write(text.replace(old, new))
 PY
 fi
 
-# Run the proof
-echo "running $proof on $tree"
-(cd "$tree/dv/formal" && TMPDIR=/tmp sby -f grt_formal.sby "$proof" -d "$work/sby")
+# Run the check
+echo "running $check to depth $depth on $tree"
+(cd "$tree/dv/formal" && TMPDIR=/tmp sby -f grt_formal.sby "$check" -d "$work/sby")
 code=$?
 log=$work/sby/logfile.txt
 [ -f "$log" ] || { echo "no sby log"; exit 1; }
 
 # Judge the outcome
-if [ "$mode" = proof ]; then
-  grep -q 'DONE (PASS, rc=0)' "$log" || { echo "proof did not pass (sby exit $code)"; exit 1; }
-  echo "proof passed to depth $(sed -n "s/^$proof: depth //p" "$tree/dv/formal/grt_formal.sby")"
-else
-  grep -q 'DONE (FAIL, rc=2)' "$log" || { echo "proof did not fail (sby exit $code)"; exit 1; }
-  grep -Eq "failed assertion .*($catch)" "$log" || { echo "bug caught by another assertion"; exit 1; }
-  grep -E 'failed assertion' "$log" | head -n 1
-  echo "bug caught"
-fi
+case $mode in
+  proof)
+    grep -q 'DONE (PASS, rc=0)' "$log" || { echo "proof did not pass (sby exit $code)"; exit 1; }
+    echo "proof passed to depth $depth" ;;
+  bug)
+    grep -q 'DONE (FAIL, rc=2)' "$log" || { echo "proof did not fail (sby exit $code)"; exit 1; }
+    grep -Eq "failed assertion .*($catch)" "$log" || { echo "bug caught by another assertion"; exit 1; }
+    grep -E 'failed assertion' "$log" | head -n 1
+    echo "bug caught" ;;
+  reach)
+    # The trace is the counterexample of an assertion that the walk never ends, and it must
+    # end in the last cycle of the depth.
+    last=$((depth - 1))
+    grep -q 'DONE (FAIL, rc=2)' "$log" || { echo "no trace reached the walk (sby exit $code)"; exit 1; }
+    grep -Eq "failed assertion .*($catch) at .*step $last\b" "$log" \
+      || { echo "trace does not end on $catch in cycle $last"; exit 1; }
+    echo "walk after a full window ends in cycle $last" ;;
+esac

@@ -86,57 +86,77 @@ module grt_formal_harness
   // Harness state
 
   // Decoder
-  logic                                               decode_hold_q;
-  grt_decode_uop_t   [ DecodeWidth-1:0]               decode_held_q;
+  logic                                                decode_hold_q;
+  grt_decode_uop_t    [ DecodeWidth-1:0]               decode_held_q;
 
   // Payload shadows of S2 and the output register
-  logic              [ DecodeWidth-1:0]               stage2_slots_q;
-  logic              [ DecodeWidth-1:0]               stage2_branch_q;
-  logic              [ DecodeWidth-1:0]               stage3_branch_q;
+  logic               [ DecodeWidth-1:0]               stage2_slots_q;
+  logic               [ DecodeWidth-1:0]               stage2_branch_q;
+  logic               [ DecodeWidth-1:0]               stage3_branch_q;
 
   // Reorder buffer, entry 0 oldest
   // Entries from rob_live_q up to rob_count_q are squashed: they wait for the walk, or for the
   // flush copy two cycles after a flush.
-  grt_formal_rob_t   [    RobDepth-1:0]               rob_q;
-  grt_formal_rob_t   [    RobDepth-1:0]               rob_d;
-  grt_formal_index_t                                  rob_count_q;
-  grt_formal_index_t                                  rob_count_d;
-  grt_formal_index_t                                  rob_live_q;
-  grt_formal_index_t                                  rob_live_d;
-  logic                                               walking_q;
-  logic                                               walking_d;
-  logic                                               flush_r1_q;
-  logic                                               flush_r2_q;
+  grt_formal_rob_t    [    RobDepth-1:0]               rob_q;
+  grt_formal_rob_t    [    RobDepth-1:0]               rob_d;
+  grt_formal_index_t                                   rob_count_q;
+  grt_formal_index_t                                   rob_count_d;
+  grt_formal_index_t                                   rob_live_q;
+  grt_formal_index_t                                   rob_live_d;
+  logic                                                walking_q;
+  logic                                                walking_d;
+  logic                                                flush_r1_q;
+  logic                                                flush_r2_q;
 
   // Retired group in its first stage, and the committed maps it is applied to
-  logic              [ RetireWidth-1:0]               retired_valid_r1_q;
-  grt_rob_entry_t    [ RetireWidth-1:0]               retired_r1_q;
-  grt_tag_t          [  NumDomains-1:0][ArchRegs-1:0] committed_q;
-  grt_tag_t          [  NumDomains-1:0][ArchRegs-1:0] committed_d;
-  logic              [  NumDomains-1:0][ NumTags-1:0] awaiting_q;
-  logic              [  NumDomains-1:0][ NumTags-1:0] awaiting_d;
+  logic               [ RetireWidth-1:0]               retired_valid_r1_q;
+  grt_rob_entry_t     [ RetireWidth-1:0]               retired_r1_q;
+  grt_tag_t           [  NumDomains-1:0][ArchRegs-1:0] committed_q;
+  grt_tag_t           [  NumDomains-1:0][ArchRegs-1:0] committed_d;
+  logic               [  NumDomains-1:0][ NumTags-1:0] awaiting_q;
+  logic               [  NumDomains-1:0][ NumTags-1:0] awaiting_d;
 
   // Recovery just completed
-  logic                                               settled_q;
+  logic                                                settled_q;
 
   // ---------------------------------------------------------------------------
   // Stimulus
 
-  grt_decode_uop_t   [ DecodeWidth-1:0]               decode_offer;
-  grt_retire_count_t                                  retire_limit;
-  grt_retire_count_t                                  retire_count;
-  logic              [ResolveWidth-1:0]               resolve_ok;
-  logic                                               redirect_ok;
-  grt_formal_rob_t                                    redirect_entry;
-  grt_formal_index_t                                  walk_region;
-  grt_formal_index_t                                  walk_beat;
-  logic                                               recovery;
-  logic                                               event_flush;
-  logic                                               event_restore;
-  logic                                               event_walk;
-  logic                                               beat_applied;
-  grt_formal_index_t                                  presented_count;
-  grt_formal_index_t                                  stage2_count;
+  grt_decode_uop_t    [ DecodeWidth-1:0]               decode_offer;
+  grt_retire_count_t                                   retire_limit;
+  grt_retire_count_t                                   retire_count;
+  logic               [ResolveWidth-1:0]               resolve_ok;
+  logic                                                redirect_ok;
+  grt_formal_rob_t                                     redirect_entry;
+  grt_formal_index_t                                   walk_region;
+  grt_formal_index_t                                   walk_beat;
+  logic                                                recovery;
+  logic                                                event_flush;
+  logic                                                event_restore;
+  logic                                                event_walk;
+  logic                                                beat_applied;
+  grt_formal_index_t                                   presented_count;
+  grt_formal_index_t                                   stage2_count;
+
+  // Narrow the choices for the walk witness
+  // The witness only has to show that a walk after a full window is reachable, so it runs without
+  // the flushes, wakeups, sources, moves and destinations that the scenario does not need.
+  grt_formal_choice_t                                  choice;
+
+  always_comb begin
+    choice = choice_i;
+`ifdef GRT_FORMAL_WALK_GUIDE
+    choice.flush = 1'b0;
+    choice.wakeup_valid = '0;
+    for (int i = 0; i < DecodeWidth; i++) begin
+      choice.decode_uop[i].move = 1'b0;
+      choice.decode_uop[i].dest.valid = 1'b0;
+      for (int k = 0; k < NumSources; k++) begin
+        choice.decode_uop[i].src[k].valid = 1'b0;
+      end
+    end
+`endif
+  end
 
   // Shape a fresh decode group
   // Operands are kept to registers 0 to 7 of the integer and FP domains, and a third integer
@@ -147,7 +167,7 @@ module grt_formal_harness
     for (int i = 0; i < DecodeWidth; i++) begin
       grt_decode_uop_t uop;
       int unsigned int_sources;
-      uop = choice_i.decode_uop[i];
+      uop = choice.decode_uop[i];
       open &= (i == 0) || uop.valid;
       uop.valid = open;
       uop.dest.domain = grt_domain_e'({1'b0, uop.dest.domain[0]});
@@ -166,7 +186,7 @@ module grt_formal_harness
   end
 
   // Offer a group, holding it until it is taken or withdrawn
-  assign decode_rename_valid_s1 = decode_hold_q || choice_i.decode_valid;
+  assign decode_rename_valid_s1 = decode_hold_q || choice.decode_valid;
   assign decode_rename_uop_s1   = decode_hold_q ? decode_held_q : decode_offer;
 
   // Retire a prefix of live entries, stopping at an unresolved checkpoint
@@ -181,7 +201,7 @@ module grt_formal_harness
         retire_limit = grt_retire_count_t'(k + 1);
       end
     end
-    retire_count = (choice_i.retire_count < retire_limit) ? choice_i.retire_count : retire_limit;
+    retire_count = (choice.retire_count < retire_limit) ? choice.retire_count : retire_limit;
   end
 
   always_comb begin
@@ -195,12 +215,12 @@ module grt_formal_harness
   end
 
   // Flush on the oldest entry that does not retire
-  assign rob_rename_flush_rt = choice_i.flush && (grt_formal_index_t'(retire_count) < rob_live_q);
+  assign rob_rename_flush_rt = choice.flush && (grt_formal_index_t'(retire_count) < rob_live_q);
 
   // Redirect an unresolved live branch that does not retire in this cycle
-  assign redirect_entry = rob_at(rob_q, choice_i.redirect_index);
-  assign redirect_ok = choice_i.redirect_valid && (choice_i.redirect_index < rob_live_q)
-      && (choice_i.redirect_index >= grt_formal_index_t'(retire_count))
+  assign redirect_entry = rob_at(rob_q, choice.redirect_index);
+  assign redirect_ok = choice.redirect_valid && (choice.redirect_index < rob_live_q)
+      && (choice.redirect_index >= grt_formal_index_t'(retire_count))
       && redirect_entry.branch && !redirect_entry.resolved;
 
   always_comb begin
@@ -208,7 +228,7 @@ module grt_formal_harness
     branch_rename_redirect_ex.valid = redirect_ok;
     branch_rename_redirect_ex.checkpoint_valid = redirect_entry.entry.checkpoint_valid;
     branch_rename_redirect_ex.checkpoint = redirect_entry.entry.checkpoint_valid
-        ? redirect_entry.entry.checkpoint : choice_i.redirect_garbage;
+        ? redirect_entry.entry.checkpoint : choice.redirect_garbage;
   end
 
   // Resolve live checkpointed branches correctly, each once
@@ -216,13 +236,13 @@ module grt_formal_harness
     for (int unsigned j = 0; j < ResolveWidth; j++) begin
       grt_formal_rob_t   entry;
       grt_formal_index_t index;
-      index = choice_i.resolve_index[j];
+      index = choice.resolve_index[j];
       entry = rob_at(rob_q, index);
-      resolve_ok[j] = choice_i.resolve_valid[j] && (index < rob_live_q)
+      resolve_ok[j] = choice.resolve_valid[j] && (index < rob_live_q)
           && entry.entry.checkpoint_valid && !entry.resolved
-          && !(redirect_ok && index == choice_i.redirect_index);
+          && !(redirect_ok && index == choice.redirect_index);
       for (int unsigned other = 0; other < j; other++) begin
-        if (resolve_ok[other] && choice_i.resolve_index[other] == index) begin
+        if (resolve_ok[other] && choice.resolve_index[other] == index) begin
           resolve_ok[j] = 1'b0;
         end
       end
@@ -234,8 +254,8 @@ module grt_formal_harness
   // Walk squashed entries youngest first
   assign walk_region = rob_count_q - rob_live_q;
   assign walk_beat = !walking_q ? '0
-      : (grt_formal_index_t'(choice_i.walk_count) < walk_region)
-          ? grt_formal_index_t'(choice_i.walk_count) : walk_region;
+      : (grt_formal_index_t'(choice.walk_count) < walk_region)
+          ? grt_formal_index_t'(choice.walk_count) : walk_region;
   assign rob_rename_walk_done_wk = walking_q && (walk_beat == walk_region);
 
   always_comb begin
@@ -254,13 +274,13 @@ module grt_formal_harness
       for (int unsigned p = 0; p < WakeupWidth; p++) begin
         grt_formal_rob_t   entry;
         grt_formal_index_t index;
-        index = choice_i.wakeup_index[d][p];
+        index = choice.wakeup_index[d][p];
         entry = rob_at(rob_q, index);
-        exec_rename_wakeup_wb[d][p].valid = choice_i.wakeup_valid[d][p] && (index < rob_live_q)
+        exec_rename_wakeup_wb[d][p].valid = choice.wakeup_valid[d][p] && (index < rob_live_q)
             && entry.entry.dest.valid && (entry.entry.dest.domain == grt_domain_e'(d))
             && !entry.entry.eliminated;
         for (int unsigned other = 0; other < p; other++) begin
-          if (choice_i.wakeup_index[d][other] == index) begin
+          if (choice.wakeup_index[d][other] == index) begin
             exec_rename_wakeup_wb[d][p].valid = 1'b0;
           end
         end
@@ -279,7 +299,7 @@ module grt_formal_harness
     end
   end
 
-  assign dispatch_rename_ready_s2 = choice_i.dispatch_ready
+  assign dispatch_rename_ready_s2 = choice.dispatch_ready
       && ((5'(rob_count_q) + 5'(presented_count) + 5'(stage2_count)) <= 5'(RobDepth));
 
   // ---------------------------------------------------------------------------
@@ -301,11 +321,11 @@ module grt_formal_harness
     resolved = rob_q;
     for (int unsigned e = 0; e < RobDepth; e++) begin
       for (int unsigned j = 0; j < ResolveWidth; j++) begin
-        if (resolve_ok[j] && choice_i.resolve_index[j] == grt_formal_index_t'(e)) begin
+        if (resolve_ok[j] && choice.resolve_index[j] == grt_formal_index_t'(e)) begin
           resolved[e].resolved = 1'b1;
         end
       end
-      if (redirect_ok && choice_i.redirect_index == grt_formal_index_t'(e)) begin
+      if (redirect_ok && choice.redirect_index == grt_formal_index_t'(e)) begin
         resolved[e].resolved = 1'b1;
       end
     end
@@ -327,10 +347,10 @@ module grt_formal_harness
     if (event_flush) begin
       rob_live_d = '0;
     end else if (event_restore) begin
-      rob_count_d = choice_i.redirect_index + 1'b1 - grt_formal_index_t'(retire_count);
+      rob_count_d = choice.redirect_index + 1'b1 - grt_formal_index_t'(retire_count);
       rob_live_d  = rob_count_d;
     end else if (event_walk) begin
-      rob_live_d = choice_i.redirect_index + 1'b1 - grt_formal_index_t'(retire_count);
+      rob_live_d = choice.redirect_index + 1'b1 - grt_formal_index_t'(retire_count);
     end
     if (flush_r2_q) begin
       rob_count_d = '0;
@@ -665,10 +685,10 @@ module grt_formal_harness
     for (genvar b = 0; b < NumBanks; b++) begin : g_window
       logic [BankBits-1:0] offset;
       logic [PositionBits-1:0] position;
-      assign offset   = BankBits'(b) - free_head[BankBits-1:0];
+      assign offset = BankBits'(b) - free_head[BankBits-1:0];
       grt_tag_t stored;
       assign position = free_head[PositionBits-1:0] + PositionBits'(offset);
-      assign stored = free_array[position[BankBits-1:0]][position[PositionBits-1:BankBits]];
+      assign stored   = free_array[position[BankBits-1:0]][position[PositionBits-1:BankBits]];
       `GRT_FORMAL_CHECK(l_window, reload || window[b] == stored)
     end
     `GRT_FORMAL_CHECK(l_queue,
@@ -848,13 +868,15 @@ module grt_formal_harness
       full_walk_q <= 1'b0;
     end else if (event_walk) begin
       full_walk_q <= rob_count_q == grt_formal_index_t'(RobDepth) && retire_count == '0
-          && choice_i.redirect_index == '0 && !walking_q;
+          && choice.redirect_index == '0 && !walking_q;
     end
   end
 
-`ifdef GRT_FORMAL_WALK_COVER
-  c_full_walk :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) walk_ended_q && full_walk_q);
+`ifdef GRT_FORMAL_WALK_LATE
+  // Claim that no walk after a full window ever ends
+  // A trace that breaks this claim shows the walk reachable, and a proof of it up to a depth shows
+  // the walk unreachable before that depth.
+  always_comb if (rst_ni) a_full_walk_late : assert (!(walk_ended_q && full_walk_q));
 `endif
 
 `ifdef FORMAL
