@@ -108,8 +108,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit, in each build | scalar 99.7% (320/321), vector 99.7% (325/326), every unit at least 97.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
 | Branch points of the RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 97.3% (179/184), vector 97.3% (179/184), every unit at least 93.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
 | Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
-| Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (about 15 cycles) | bounded to 4, 4 and 6 cycles, which reaches one restore and no walk | `make formal` |
-| Wall time of `make formal` (three proofs and three deliberate test bugs) | about 6 minutes on 8 cores | 3.5 minutes on 8 cores shared with other work (load average about 9) | `make formal` |
+| Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 4, 4 and 6 cycles, which reaches one restore and no walk. Not met: the 14-cycle proofs of `make formal-deep` time out, and abc pdr and k-induction did not complete | `make formal`, `make formal-deep` |
 | Deliberate test bugs caught | all, at most two waived with a reason | 31 of 32 killed, 1 waived as equivalent | `make mutants` |
 
 The timing figures come from the synthesized netlist with ideal clocks and no wire parasitics, so layout will take some of the slack.
@@ -125,8 +124,8 @@ The tightest path runs from the decode group through the FP lookup count and the
 | No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
 | No layout results | `make pnr` is not built yet. Timing is measured only before placement. |
 | Cover point `c_wakeup_alloc` is hit only by a unit test | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The `busy.*` unit tests of `grt_busy` hit it. |
-| Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. No proof reaches the effect of a retirement, a flush copy, a walk or a recovery after a full window, and no unbounded proof is run. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
-| `make formal` needs a longer time-out under heavy load | Each job takes 2 to 3.5 minutes of processor time. With about 22 runnable processes per 8 cores the jobs took up to 9 minutes and exceeded the 330 s `FORMAL_TIMEOUT`, so the target then passes only with `FORMAL_TIMEOUT=1500`. |
+| Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. A walk after a full window ends in cycle 13 at the earliest, so the required depth is 14. The 14-cycle proofs of `make formal-deep` do not finish within their hour and are listed in `KNOWN_ISSUES`. abc pdr timed out after 15 minutes on each property, and k-induction failed its induction step, because the invariants are not inductive on their own. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
+| `make formal` needs a longer time-out under heavy load | Each job takes 2 to 4 minutes of processor time, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | `make ci` takes about 37 minutes on 8 cores | The last `.ci/run` took 2,246 s. Synthesis of the two builds runs in the background and ends last, because ABC maps the vector build for about 36 minutes (`synth.vector`, 2,171 s), while lint, test, elab, coverage, formal and mutants end after about 20 minutes. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
