@@ -64,13 +64,13 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
 .PHONY: all ci lint test elab synth mutants coverage formal clean
-.PHONY: pnr pnr-run
+.PHONY: pnr pnr-run gls gls-reset gls-test build-gls
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-formal_sim synth-run sta sta-check sta-run
 
 all: ci
 
 # Run every check and count the results
-# Synthesis and layout are release checks outside CI (make synth, make pnr).
+# Synthesis, layout and the netlist checks are release checks outside CI (make synth, make pnr, make gls).
 ci:
 	@rm -rf build/results
 	@mkdir -p build/logs
@@ -309,6 +309,54 @@ sta-run:
 	    if (!done || n != 5 || !overall) { print "timing summary incomplete in $(STA_REPORT)"; exit 1 } \
 	    if (bad) { print "negative setup slack at WC, see $(STA_REPORT)"; exit 1 } }' $(STA_REPORT)
 
+# Gate-level checks of the synthesized scalar netlist, outside CI
+# The reset check runs the netlist in Icarus on the cell models of the flow, with every flop at X.
+# The top-level test runs it in Verilator behind the typed wrapper of dv/gls, without the bound
+# checkers, which read RTL internals. Verilator cannot build the netlist on the cell models within
+# the memory and time of this machine (see dv/README.rst), so Yosys first flattens it onto the
+# Liberty functions of its cells.
+GLS_NETLIST := build/orfs/results/asap7/grt_rename/base/1_2_yosys.v
+GLS_FLAT := build/gls/grt_rename_flat.v
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_LIBERTY = $(foreach group,AO INVBUF OA SEQ SIMPLE, \
+  $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib*))
+GLS_TEST := random_mix
+GLS_TEST_TIMEOUT ?= 1800
+GLS_VERILATOR := verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+  -j $(JOBS) rtl/grt_lint.vlt
+
+gls:
+	@rm -rf build/results/gls
+	@test -s $(GLS_NETLIST) || echo "no netlist at $(GLS_NETLIST), run make synth first"
+	@$(SUBMAKE) gls-reset gls-test
+	@$(SUMMARY) gls
+
+gls-reset:
+	@$(CHECK) gls gls.reset --expect '^PASS gls reset idle 0$$' --timeout 1800 -- \
+	  dv/gls/grt_gls_reset.sh build/gls/reset $(GLS_NETLIST) $(GLS_CELLS)
+
+gls-test: build-gls
+	@$(CHECK) gls gls.$(GLS_TEST) --expect '^PASS $(GLS_TEST) seed [0-9]+( |$$)' --timeout $(GLS_TEST_TIMEOUT) -- \
+	  build/gls/tb/grt_tb +test=$(GLS_TEST) +verilator+rand+reset+2 +verilator+seed+1
+
+# Flatten, verilate and compile in turn, so that Verilator has freed its memory before the compiler
+# starts, and report the wall time and peak memory of the whole build
+build-gls:
+	@rm -rf build/gls/tb $(GLS_FLAT)
+	@mkdir -p build/gls/tb build/logs
+	@echo "BUILD  gls"
+	@( test -s $(GLS_NETLIST) || { echo "no netlist at $(GLS_NETLIST), run make synth first"; exit 1; }; \
+	  test -n "$(strip $(GLS_LIBERTY))" || { echo "no Liberty files under $(FLOW_HOME)"; exit 1; }; \
+	  /usr/bin/time -v sh -c '$(YOSYS) -q -l build/gls/flatten.log \
+	    -p "$(foreach lib,$(GLS_LIBERTY),read_liberty -ignore_miss_func $(lib);) read_verilog $(GLS_NETLIST); \
+	      script dv/gls/grt_gls_flatten.ys; write_verilog -noattr $(GLS_FLAT)" && \
+	    $(GLS_VERILATOR) +define+GRT_GLS --top-module grt_tb --Mdir build/gls/tb -o grt_tb \
+	      -f dv/gls/tb.f $(GLS_FLAT) -f dv/tb/tb.f && \
+	    $(MAKE) --no-print-directory -C build/gls/tb -f Vgrt_tb.mk -j $(JOBS)' ) \
+	  > build/logs/build.gls.log 2>&1 || { rm -f build/gls/tb/grt_tb; echo "FAIL   build of gls, see build/logs/build.gls.log"; }
+	@grep -E 'Elapsed \(wall|Maximum resident' build/logs/build.gls.log | sed 's/^[[:space:]]*/       /'
+
 # Deliberate test bugs
 mutants:
 	@rm -rf build/results/mutants
@@ -368,7 +416,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal
+	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/gls
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and

@@ -24,7 +24,14 @@ module grt_tb;
   logic rob_rename_walk_done_wk;
   logic [NumDomains-1:0] rename_status_stall_s2;
 
-  grt_rename u_rename (
+  // Place the synthesized block behind its typed wrapper in a netlist build
+`ifdef GRT_GLS
+`define GRT_TB_RENAME grt_gls_rename
+`else
+`define GRT_TB_RENAME grt_rename
+`endif
+
+  `GRT_TB_RENAME u_rename (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
     .decode_rename_valid_s1    (decode_rename_valid_s1),

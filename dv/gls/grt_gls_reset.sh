@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Netlist reset check in Icarus
+set -u
+
+if [ $# -lt 3 ]; then
+  echo "usage: grt_gls_reset.sh OUTDIR NETLIST CELL_MODEL..." >&2
+  exit 2
+fi
+outdir=$1
+netlist=$2
+shift 2
+image=$outdir/grt_gls_reset_tb.vvp
+
+# Check the inputs
+if [ ! -s "$netlist" ]; then
+  echo "no netlist at $netlist, run make synth first"
+  exit 1
+fi
+for model in "$@"; do
+  [ -s "$model" ] || { echo "no cell model $model"; exit 1; }
+done
+
+# Compile against the netlist
+# Icarus only warns when a port width differs, so such a warning fails the check here.
+mkdir -p "$outdir"
+rm -f "$image"
+echo "compiling $netlist with $# cell model files"
+iverilog -g2012 -o "$image" -s grt_gls_reset_tb -f dv/gls/reset.f "$netlist" "$@" > "$outdir/iverilog.log" 2>&1
+status=$?
+grep -v 'sorry: ifnone with an edge-sensitive path' "$outdir/iverilog.log"
+if [ $status -ne 0 ]; then
+  echo "iverilog exit status $status"
+  exit 1
+fi
+if grep -Eq 'expects [0-9]+ bit|Padding|Pruning|Unable to bind' "$outdir/iverilog.log"; then
+  echo "a netlist port does not match the width table in dv/gls/grt_gls_pkg.sv"
+  exit 1
+fi
+
+# Release reset into an idle decoder, then with a group offered at once
+for idle in 4 0; do
+  echo "running with $idle idle cycles after release"
+  vvp -n "$image" +idle_cycles=$idle || exit 1
+done

@@ -1,0 +1,3 @@
+rtl/grt_pkg.sv
+dv/gls/grt_gls_pkg.sv
+dv/gls/grt_gls_rename.sv
