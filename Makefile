@@ -242,9 +242,11 @@ synth-check.%:
 # Synthesize from scratch, so that a changed config.mk takes effect
 # Sum every flip-flop cell of the stat report, a multi-bit cell (H2V2, V2) by its bits, and fail
 # past the limit or on a cell left unmapped.
+# Run the flow's synthesis with one job, because its rule for the netlist and the SDC names both
+# files, so parallel jobs start two syntheses that overwrite each other's files.
 synth-run:
 	$(ORFS) clean_synth
-	$(ORFS) synth
+	$(ORFS) -j1 synth
 	@bits=$$(awk '/^=== / { top = ($$2 == "grt_rename") } \
 	  top && $$1 ~ /^[0-9]+$$/ && $$NF == "cells" { seen = 1 } \
 	  top && $$1 ~ /^[0-9]+$$/ && $$NF ~ /^(DFF|SDF)/ { n = 1; \
@@ -280,7 +282,7 @@ pnr:
 
 pnr-run:
 	$(PNR_ORFS) clean_all
-	$(PNR_ORFS) finish
+	$(PNR_ORFS) -j1 finish
 
 # Area by unit and structure, outside CI
 # The scalar build is synthesized again with every module kept (the flow's hier variant), and
@@ -301,7 +303,7 @@ area:
 
 area-run:
 	$(AREA_ORFS) clean_synth
-	$(AREA_ORFS) synth
+	$(AREA_ORFS) -j1 synth
 
 area-report:
 	@test -s $(AREA_NETLIST) || { echo "no netlist $(AREA_NETLIST), run make synth SYNTH_BUILDS=scalar first"; exit 1; }
