@@ -56,10 +56,11 @@ Software sees no register of this block, so there is no register header.
 | `dv/unit/` | unit testbenches of the free list, move elimination and the ready bits |
 | `dv/mutants/` | table of deliberate test bugs |
 | `dv/grt_coverage.vlt` | coverage exclusions, each with its reason |
+| `dv/gls/` | gate-level testbench of the synthesized netlist, its wrapper and port widths |
 | `dv/formal/` | formal harness, SymbiYosys tasks, proof script and the random simulation of the harness |
 | `doc/` | specification, design review, formal proofs and area breakdown |
 | `syn/` | Yosys script for elaboration checks, flow settings (`config.mk`), timing constraints and the static timing script |
-| `scripts/` | check runner, summary and mutant scripts |
+| `scripts/` | check runner and summary, mutant scripts, the Spike trace converter, and the coverage, area and layout report scripts |
 
 ## Running the checks
 
@@ -88,6 +89,27 @@ A fault that adds or removes a member of a module class changes a header that ev
 `make coverage` merges the coverage data that `make test` writes and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
 `make formal` runs the SymbiYosys proofs of the small configuration (see [doc/formal.rst](doc/formal.rst)).
 
+### Release checks
+
+These targets run outside `make ci`, because each takes from a quarter of an hour to well over an hour.
+
+| Target | What it runs |
+|---|---|
+| `make synth` | synthesis of both builds at full size and static timing of each netlist, as described above |
+| `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `scripts/grt_pnr_report.py` |
+| `make gls` | the gate-level checks of the scalar netlist of `make synth` (see [dv/README.rst](dv/README.rst)) |
+| `make area` | a synthesis with the hierarchy kept, and the area of every unit and structure (see [doc/area.rst](doc/area.rst)) |
+| `make formal-deep` | the formal proofs at the depth of a walk after a full window, and the check that no such walk ends earlier |
+
+The whole block is far past what one layout run on ASAP7 can take (216,171 cells), so `make pnr` lays out the scalar build at the small sizes of `GRT_SMALL` (`FLOW_VARIANT=small`): registers 0 to 7 and 16 tags in each domain.
+Every width of the group, retirement and walk paths is kept, so the S2 path from the elimination decision through allocation to the map and checkpoint writes, the retirement path and the decode handshake each lie inside the one run.
+It uses the same `syn/config.mk` and `syn/grt_rename.sdc` as synthesis, at 3125 ps with the WC and BC corners.
+The flow's reports are in `build/orfs/reports/asap7/grt_rename/small`, its logs in `build/orfs/logs/asap7/grt_rename/small` and the final layout in `build/orfs/results/asap7/grt_rename/small`.
+The flow's own timing report gives only the worse of the two corners, so the report script times the final layout again at each corner with OpenROAD on `6_final.odb` and the flow's SPEF.
+It passes only if every net is routed, the router reports no DRC violation and neither corner has negative setup or hold slack, and a missing or unparsed report fails it.
+The table is in `build/logs/pnr.report.log` and the worst paths of each corner in `build/logs/pnr.sta.log`.
+Detailed routing peaks at about 15 GB, so run `make pnr` on a machine with nothing else large running.
+
 ## Results
 
 Every figure below was measured on the scalar build by the make target named with it, except the rows that name the vector build.
@@ -110,19 +132,41 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 4, 4 and 6 cycles, which reaches one restore and no walk. Not met: the 14-cycle proofs of `make formal-deep` time out, and abc pdr and k-induction did not complete | `make formal`, `make formal-deep` |
 | Deliberate test bugs caught | all, at most two waived with a reason | 31 of 32 killed, 1 waived as equivalent | `make mutants` |
+| Layout at the small sizes: nets routed, router DRC violations | every net, none | 52,695 of 52,695, 0 | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 11.9 ps (decode handshake) and 564.8 ps, no negative slack | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 85.7 ps and 38.7 ps | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: cells, area, utilization | none | 53,866 cells, 5,832 µm², 48.9% | `make pnr` (`pnr.report`) |
+| Netlist from unknown values in Icarus: control outputs known from reset release | every bit, every cycle | known in both runs | `make gls` (`gls.reset`) |
+| Netlist passes a top-level test | one test | `random_mix` at full length passes on the Liberty functions of the cells | `make gls` (`gls.random_mix`) |
 
-The timing figures come from the synthesized netlist with ideal clocks and no wire parasitics, so layout will take some of the slack.
+The timing figures of `make synth` come from the full-size netlist with ideal clocks and no wire parasitics.
+The layout figures come from the small sizes after routing, with propagated clocks and the extracted parasitics.
 The flip-flop count is read from the flow's stat report `build/orfs/reports/asap7/grt_rename/base/synth_stat.txt`, and the timing report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
 The vector build's reports are `build/orfs/reports/asap7/grt_rename/vector/synth_stat.txt` and `build/sta/grt_rename_vector_sta.rpt`.
 The hold slack at the fast corner (BC) is printed too but does not decide the check.
 The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`, and in the vector build through the FP and vector lookup counts to the same output.
+
+## Release 1.0
+
+Release 1.0 is the first complete release of the block.
+Every feature in the table above is built in both the scalar and the vector build and tested at the top level of each, including replay of the project's own RISC-V programs against Spike with every retired and read value compared, full vector registers included.
+No test in `make ci` fails, and no data corruption or hang is known.
+The block was synthesized at full size for both builds and laid out at the small sizes with no negative slack at either corner and no routing violation.
+Its netlist leaves reset with every control output known when started from unknown values.
+
+The release has the following limits, each described under known issues:
+
+- The formal proofs reach 4 to 6 cycles, short of the 14 that a walk after a full window needs.
+- The layout is of the small sizes, and the full-size block is timed only before placement.
+- The top-level test of the netlist runs on the Liberty functions of the cells, not on their Verilog models.
+- The area reductions measured in [doc/area.rst](doc/area.rst) are not made.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
-| No layout results | `make pnr` is not built yet. Timing is measured only before placement. |
+| Layout only at the small sizes | The full-size block is timed only before placement. The paths that scale with the register count (the 224:1 reads, the tag decoders of the ready bits and sharer counts) are longer at full size than in the layout, where they have 16 tags. Its setup slack at WC is 11.9 ps, on the decode handshake. The last `make pnr` was killed by the out-of-memory handler in detailed routing while other builds shared the machine, and was resumed from global routing with the same settings. |
 | Cover point `c_wakeup_alloc` is hit only by a unit test | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The `busy.*` unit tests of `grt_busy` hit it. |
 | Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. A walk after a full window ends in cycle 13 at the earliest, so the required depth is 14. The 14-cycle proofs of `make formal-deep` do not finish within their hour and are listed in `KNOWN_ISSUES`. abc pdr timed out after 15 minutes on each property, and k-induction failed its induction step, because the invariants are not inductive on their own. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job takes 2 to 4 minutes of processor time, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
@@ -131,4 +175,4 @@ The tightest path runs from the decode group through the FP lookup count and the
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The scalar netlist of `make synth` has 216,171 cells (24,704 µm²). The sharer counts of move elimination and the checkpoint maps each take about a fifth of it, and [doc/area.rst](doc/area.rst) lists the measured breakdown (`make area`) and the ways to reduce it. None of them is made in this release. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
-| No gate-level simulation | The synthesized netlist has not been simulated, and no check starts it from unknown values. |
+| The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
