@@ -115,7 +115,7 @@ Second review
 Found during verification
 -------------------------
 
-These faults were found while the vector build, the random recovery tests and the synthesis flow were added.
+These faults were found while the vector build, the random recovery tests, the synthesis flow and the unit test of the ready bits were added.
 
 .. list-table::
    :header-rows: 1
@@ -136,3 +136,8 @@ These faults were found while the vector build, the random recovery tests and th
      - Low
      - ``grt_vmap`` and the vector free list store seven bits and widen the tags at their ports with the top bit low. A bound assertion checks every tag at the ports against its domain's tag count.
      - ``synth.vector`` (15,706 bits), ``tbv.random_vector``
+   * - DR-19
+     - The ready-bit checker rejects a tag on two wakeup ports in one cycle and a tag allocated to two slots of one commit, but the specification gave neither rule, so a unit testbench written from it could drive stimulus that the checker fails.
+     - Low
+     - The wakeup port row of the specification allows each tag on at most one port of its domain, and the ready-bit section states both input rules of ``grt_busy``.
+     - ``busy.random``, ``busy.wakeup_alloc``
