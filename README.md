@@ -132,6 +132,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 4, 4 and 6 cycles, which reaches one restore and no walk. Not met: the 14-cycle proofs of `make formal-deep` time out, and abc pdr and k-induction did not complete | `make formal`, `make formal-deep` |
 | Deliberate test bugs caught | all, at most two waived with a reason | 31 of 32 killed, 1 waived as equivalent | `make mutants` |
+| Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 25.2 minutes (1,513 s), 271 passed, 0 failed | `bash .ci/run` (`make ci`) |
 | Layout at the small sizes: nets routed, router DRC violations | every net, none | 52,695 of 52,695, 0 | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 11.9 ps (decode handshake) and 564.8 ps, no negative slack | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 85.7 ps and 38.7 ps | `make pnr` (`pnr.report`) |
@@ -171,7 +172,6 @@ The release has the following limits, each described under known issues:
 | Formal proofs are shallow | `make formal` proves its three properties only by bounded model checking to 4, 4 and 6 cycles from reset, because the solver time grows steeply with depth. A walk after a full window ends in cycle 13 at the earliest, so the required depth is 14. The 14-cycle proofs of `make formal-deep` do not finish within their hour and are listed in `KNOWN_ISSUES`. abc pdr timed out after 15 minutes on each property, and k-induction failed its induction step, because the invariants are not inductive on their own. The same properties and further invariants run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job takes 2 to 4 minutes of processor time, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
-| `make ci` takes about 37 minutes on 8 cores | The last `.ci/run` took 2,246 s. Synthesis of the two builds runs in the background and ends last, because ABC maps the vector build for about 36 minutes (`synth.vector`, 2,171 s), while lint, test, elab, coverage, formal and mutants end after about 20 minutes. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The scalar netlist of `make synth` has 216,171 cells (24,704 µm²). The sharer counts of move elimination and the checkpoint maps each take about a fifth of it, and [doc/area.rst](doc/area.rst) lists the measured breakdown (`make area`) and the ways to reduce it. None of them is made in this release. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
