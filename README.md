@@ -144,13 +144,13 @@ The timing figures of `make synth` come from the full-size netlist with ideal cl
 The layout figures come from the small sizes after routing, with propagated clocks and the extracted parasitics.
 The flip-flop count is read from the flow's stat report `build/orfs/reports/asap7/grt_rename/base/synth_stat.txt`, and the timing report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
 The vector build's reports are `build/orfs/reports/asap7/grt_rename/vector/synth_stat.txt` and `build/sta/grt_rename_vector_sta.rpt`.
-The hold slack at the fast corner (BC) is printed too but does not decide the check.
+The synthesis timing run prints the hold slack at the fast corner (BC) too, but only the layout check decides on it.
 The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`, and in the vector build through the FP and vector lookup counts to the same output.
 
 ## Release 1.0
 
 Release 1.0 is the first complete release of the block.
-Every feature in the table above is built in both the scalar and the vector build and tested at the top level of each, including replay of the project's own RISC-V programs against Spike with every retired and read value compared, full vector registers included.
+Every feature in the features table is built in both the scalar and the vector build and tested at the top level of each, including replay of the project's own RISC-V programs against Spike with every retired and read value compared, full vector registers included.
 No test in `make ci` fails, and no data corruption or hang is known.
 The block was synthesized at full size for both builds and laid out at the small sizes with no negative slack at either corner and no routing violation.
 Its netlist leaves reset with every control output known when started from unknown values.
