@@ -222,10 +222,13 @@ scalar_FF_LIMIT := 14000
 vector_FF_LIMIT := 18000
 scalar_STA_REPORT := build/sta/grt_rename_sta.rpt
 vector_STA_REPORT := build/sta/grt_rename_vector_sta.rpt
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  FLOW_VARIANT=$($(SYNTH_BUILD)_VARIANT)
-ORFS_REPORTS = build/orfs/reports/asap7/grt_rename/$($(SYNTH_BUILD)_VARIANT)
-ORFS_RESULTS = build/orfs/results/asap7/grt_rename/$($(SYNTH_BUILD)_VARIANT)
+# Call the flow and name its folders, given the kind of folder and the variant
+FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk
+flow_dir = build/orfs/$(1)/asap7/grt_rename/$(2)
+SCALAR_NETLIST := $(call flow_dir,results,base)/1_2_yosys.v
+ORFS = $(FLOW_MAKE) FLOW_VARIANT=$($(SYNTH_BUILD)_VARIANT)
+ORFS_REPORTS = $(call flow_dir,reports,$($(SYNTH_BUILD)_VARIANT))
+ORFS_RESULTS = $(call flow_dir,results,$($(SYNTH_BUILD)_VARIANT))
 SYNTH_STAT = $(ORFS_REPORTS)/synth_stat.txt
 FF_LIMIT = $($(SYNTH_BUILD)_FF_LIMIT)
 
@@ -263,10 +266,9 @@ synth-run:
 # The whole block is past the flow's reach on this machine, so the layout runs the small sizes
 # (FLOW_VARIANT=small, GRT_SMALL) from the same config and SDC. Every group, retirement and
 # walk width is kept, so the S2 path and the retirement path are each inside the one run.
-PNR_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  FLOW_VARIANT=small
-PNR_DIRS := build/orfs/reports/asap7/grt_rename/small build/orfs/logs/asap7/grt_rename/small
-PNR_RESULTS := build/orfs/results/asap7/grt_rename/small
+PNR_ORFS = $(FLOW_MAKE) FLOW_VARIANT=small
+PNR_DIRS := $(call flow_dir,reports,small) $(call flow_dir,logs,small)
+PNR_RESULTS := $(call flow_dir,results,small)
 PNR_PERIOD := 3125
 
 # Check the final layout even after a failed flow, so that every missing report is listed.
@@ -275,7 +277,7 @@ PNR_PERIOD := 3125
 pnr:
 	@rm -rf build/results/pnr
 	@$(CHECK) pnr pnr.flow --timeout 14400 -- $(SUBMAKE) pnr-run
-	@$(CHECK) pnr pnr.report --timeout 3600 -- python3 scripts/grt_pnr_report.py $(PNR_DIRS) \
+	@$(CHECK) pnr pnr.report --timeout 3600 -- $(PYTHON) scripts/grt_pnr_report.py $(PNR_DIRS) \
 	  --results $(PNR_RESULTS) --period $(PNR_PERIOD) --corners "WC BC" --sta-log build/logs/pnr.sta.log
 	@cat build/logs/pnr.report.log
 	@$(SUMMARY) pnr
@@ -288,16 +290,14 @@ pnr-run:
 # The scalar build is synthesized again with every module kept (the flow's hier variant), and
 # grt_area.py sums each instance and shares its cells out to the registers and output ports they
 # feed. The flat netlist of make synth is shared out the same way, so it must be current.
-AREA_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  FLOW_VARIANT=hier SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
-AREA_HIER_NETLIST := build/orfs/results/asap7/grt_rename/hier/1_2_yosys.v
-AREA_FLAT_NETLIST := build/orfs/results/asap7/grt_rename/base/1_2_yosys.v
+AREA_ORFS = $(FLOW_MAKE) FLOW_VARIANT=hier SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+AREA_HIER_NETLIST := $(call flow_dir,results,hier)/1_2_yosys.v
 
 area:
 	@rm -rf build/results/area
 	@$(CHECK) area area.synth --timeout 3600 -- $(SUBMAKE) area-run
 	@$(CHECK) area area.hier -- $(SUBMAKE) AREA_NETLIST=$(AREA_HIER_NETLIST) AREA_REPORT=build/area/hier.txt area-report
-	@$(CHECK) area area.flat -- $(SUBMAKE) AREA_NETLIST=$(AREA_FLAT_NETLIST) AREA_REPORT=build/area/flat.txt area-report
+	@$(CHECK) area area.flat -- $(SUBMAKE) AREA_NETLIST=$(SCALAR_NETLIST) AREA_REPORT=build/area/flat.txt area-report
 	@sed -n '/^total area/p; /^== units/,/^$$/p' build/area/hier.txt 2>/dev/null || echo "unit table: not found"
 	@$(SUMMARY) area
 
@@ -309,7 +309,7 @@ area-report:
 	@test -s $(AREA_NETLIST) || { echo "no netlist $(AREA_NETLIST), run make synth SYNTH_BUILDS=scalar first"; exit 1; }
 	@libs=$$($(AREA_ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
 	if [ -z "$$libs" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
-	python3 scripts/grt_area.py $(AREA_NETLIST) $(AREA_REPORT) --libs "$$libs"
+	$(PYTHON) scripts/grt_area.py $(AREA_NETLIST) $(AREA_REPORT) --libs "$$libs"
 
 # Static timing of the synthesized netlist at the slow corner, failing on negative setup slack
 # or on a stage missing from the summary
@@ -354,7 +354,6 @@ sta-run:
 # checkers, which read RTL internals. Verilator cannot build the netlist on the cell models within
 # the memory and time of this machine (see dv/README.rst), so Yosys first flattens it onto the
 # Liberty functions of its cells.
-GLS_NETLIST := build/orfs/results/asap7/grt_rename/base/1_2_yosys.v
 GLS_FLAT := build/gls/grt_rename_flat.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
@@ -367,13 +366,13 @@ GLS_VERILATOR := verilator --cc --exe --main --timing --assert --x-assign unique
 
 gls:
 	@rm -rf build/results/gls
-	@test -s $(GLS_NETLIST) || echo "no netlist at $(GLS_NETLIST), run make synth first"
+	@test -s $(SCALAR_NETLIST) || echo "no netlist at $(SCALAR_NETLIST), run make synth first"
 	@$(SUBMAKE) gls-reset gls-test
 	@$(SUMMARY) gls
 
 gls-reset:
 	@$(CHECK) gls gls.reset --expect '^PASS gls reset idle 0$$' --timeout 1800 -- \
-	  dv/gls/grt_gls_reset.sh build/gls/reset $(GLS_NETLIST) $(GLS_CELLS)
+	  dv/gls/grt_gls_reset.sh build/gls/reset $(SCALAR_NETLIST) $(GLS_CELLS)
 
 gls-test: build-gls
 	@$(CHECK) gls gls.$(GLS_TEST) --expect '^PASS $(GLS_TEST) seed [0-9]+( |$$)' --timeout $(GLS_TEST_TIMEOUT) -- \
@@ -385,10 +384,10 @@ build-gls:
 	@rm -rf build/gls/tb $(GLS_FLAT)
 	@mkdir -p build/gls/tb build/logs
 	@echo "BUILD  gls"
-	@( test -s $(GLS_NETLIST) || { echo "no netlist at $(GLS_NETLIST), run make synth first"; exit 1; }; \
+	@( test -s $(SCALAR_NETLIST) || { echo "no netlist at $(SCALAR_NETLIST), run make synth first"; exit 1; }; \
 	  test -n "$(strip $(GLS_LIBERTY))" || { echo "no Liberty files under $(FLOW_HOME)"; exit 1; }; \
 	  /usr/bin/time -v sh -c '$(YOSYS) -q -l build/gls/flatten.log \
-	    -p "$(foreach lib,$(GLS_LIBERTY),read_liberty -ignore_miss_func $(lib);) read_verilog $(GLS_NETLIST); \
+	    -p "$(foreach lib,$(GLS_LIBERTY),read_liberty -ignore_miss_func $(lib);) read_verilog $(SCALAR_NETLIST); \
 	      script dv/gls/grt_gls_flatten.ys; write_verilog -noattr $(GLS_FLAT)" && \
 	    $(GLS_VERILATOR) +define+GRT_GLS --top-module grt_tb --Mdir build/gls/tb -o grt_tb \
 	      -f dv/gls/tb.f $(GLS_FLAT) -f dv/tb/tb.f && \
