@@ -120,15 +120,6 @@ def metric(metrics, key, path, signoff):
     return None
 
 
-def results_dir(reports):
-    parts = list(reports.resolve().parts)
-    if "reports" not in parts:
-        return None
-    index = len(parts) - 1 - parts[::-1].index("reports")
-    parts[index] = "results"
-    return Path(*parts)
-
-
 # Rebuild the final report's load from its log, accepting only Liberty reads and sourced scripts
 def write_load(log_text, results, load_path, corners, signoff):
     before, after = [], []
@@ -248,19 +239,16 @@ def main():
     parser = argparse.ArgumentParser(description="Check the layout of make pnr for sign-off.")
     parser.add_argument("reports", type=Path, help="flow reports folder of the variant")
     parser.add_argument("logs", type=Path, help="flow logs folder of the variant")
-    parser.add_argument("--results", type=Path, help="flow results folder (default: beside reports)")
+    parser.add_argument("--results", type=Path, required=True, help="flow results folder of the variant")
     parser.add_argument("--period", type=float, default=DEFAULT_PERIOD, help="expected clock period in ps")
     parser.add_argument("--corners", default=" ".join(DEFAULT_CORNERS), help="corners to time")
     parser.add_argument("--sta-log", type=Path, help="file for the openroad output")
     args = parser.parse_args()
 
     corners = args.corners.split()
-    results = args.results or results_dir(args.reports)
+    results = args.results
     signoff = Signoff()
     print(f"layout sign-off of {args.reports}")
-    if results is None:
-        signoff.fail(f"no results folder beside {args.reports}, give --results")
-        results = args.reports
 
     # Read size and the flow's own summary
     print("reading the final report metrics")
