@@ -27,7 +27,7 @@ TB_TESTS := random_int random_mix random_fp random_reset perf_int perf_redirect 
 # Tests of the vector build, every scalar test and the vector-heavy stream
 TBV_TESTS := $(TB_TESTS) random_vector
 FREE_TESTS := random dry reset recover
-MVELIM_TESTS := random saturate shared_root queue_full retire_mix
+MVELIM_TESTS := random saturate shared_root queue_full retire_mix table_takes table_full
 BUSY_TESTS := random wakeup_alloc bypass reset
 FORMAL_SIM_TESTS := random
 

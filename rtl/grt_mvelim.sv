@@ -35,6 +35,11 @@ module grt_mvelim
   localparam int unsigned SharerLimit = 3;
   localparam int unsigned LevelSumBits = $clog2(SharerLimit + DecodeWidth);
   localparam int unsigned ReleaseSumBits = $clog2(SharerLimit + RetireWidth);
+  // A nonzero committed count needs two committed registers on its tag, which bounds the shared
+  // tags. Every retirement can take one more entry before any entry of its cycle is freed.
+  localparam int unsigned SharedBound = (ArchRegs - FirstReg[Domain]) / 2;
+  localparam int unsigned TableEntries = SharedBound + RetireWidth;
+  localparam int unsigned RankBits = $clog2(RetireWidth + 1);
 
   // Committed sharer count, or a count saturated at SharerLimit
   typedef logic [1:0] sharer_t;
@@ -44,9 +49,13 @@ module grt_mvelim
   typedef logic [RoomBits-1:0] room_t;
   typedef logic [LevelSumBits-1:0] level_sum_t;
   typedef logic [ReleaseSumBits-1:0] release_sum_t;
+  typedef logic [RankBits-1:0] rank_t;
 
-  localparam int unsigned LowBits = TagBits / 2;
-  localparam int unsigned HighBits = TagBits - LowBits;
+  // Shared tag and its committed count
+  typedef struct packed {
+    grt_tag_t tag;
+    sharer_t  count;
+  } shared_entry_t;
 
   // Check sizes
   if (ElimQueueDepth != (1 << QueueBits) || ElimQueueDepth < RetireWidth
@@ -77,100 +86,69 @@ module grt_mvelim
     return level[0];
   endfunction
 
-  // Decode the low half of a tag
-  function automatic logic [2**LowBits-1:0] decode_low(logic [LowBits-1:0] half);
-    for (int unsigned l = 0; l < 2 ** LowBits; l++) begin
-      decode_low[l] = half == LowBits'(l);
-    end
-  endfunction
-
-  // Decode the high half of a tag, gated by enable
-  function automatic logic [2**HighBits-1:0] decode_high(logic enable, logic [HighBits-1:0] half);
-    for (int unsigned h = 0; h < 2 ** HighBits; h++) begin
-      decode_high[h] = enable && (half == HighBits'(h));
-    end
-  endfunction
-
-  // Decode a tag to one bit per tag, gated by enable
-  // The two halves of the tag are decoded first and shared by every output.
-  function automatic logic [NumPhys-1:0] decode_tag(logic enable, grt_tag_t tag);
-    logic [ 2**LowBits-1:0] low;
-    logic [2**HighBits-1:0] high;
-    low  = decode_low(tag[LowBits-1:0]);
-    high = decode_high(enable, tag[TagBits-1:LowBits]);
-    for (int unsigned t = 0; t < NumPhys; t++) begin
-      decode_tag[t] = high[t>>LowBits] && low[t%(2**LowBits)];
-    end
-  endfunction
-
-  // Read the count of a tag
-  // An AND-OR over the decoded halves is shallower than a tree of 2:1 multiplexers.
-  function automatic sharer_t read_count(sharer_t [TagSpace-1:0] counts, grt_tag_t tag);
-    logic [2**LowBits-1:0] low;
-    logic [2**HighBits-1:0] high;
-    sharer_t row;
-    low = decode_low(tag[LowBits-1:0]);
-    high = decode_high(1'b1, tag[TagBits-1:LowBits]);
-    read_count = '0;
-    for (int unsigned h = 0; h < 2 ** HighBits; h++) begin
-      row = '0;
-      for (int unsigned l = 0; l < 2 ** LowBits; l++) begin
-        row |= counts[h*(2**LowBits)+l] & {2{low[l]}};
-      end
-      read_count |= row & {2{high[h]}};
+  // Read the count of a tag from the table, zero when no entry holds it
+  function automatic sharer_t match_count(logic [TableEntries-1:0] valid,
+                                          shared_entry_t [TableEntries-1:0] entries, grt_tag_t tag);
+    match_count = '0;
+    for (int unsigned e = 0; e < TableEntries; e++) begin
+      match_count |= entries[e].count & {2{valid[e] && (entries[e].tag == tag)}};
     end
   endfunction
 
   // State
-  sharer_t           [            NumPhys-1:0]              count_q;
-  sharer_t           [            NumPhys-1:0]              count_d;
-  grt_tag_t          [     ElimQueueDepth-1:0]              queue_q;
-  pointer_t                                                 head_q;
-  pointer_t                                                 head_d;
-  pointer_t                                                 tail_q;
-  pointer_t                                                 tail_d;
-  pointer_t          [     NumCheckpoints-1:0]              checkpoint_tail_q;
-  pointer_t          [     NumCheckpoints-1:0]              checkpoint_tail_d;
-  logic              [     NumCheckpoints-1:0]              checkpoint_load;
-
-  // Counts widened to every tag value, reading zero past NumPhys
-  sharer_t           [           TagSpace-1:0]              count_view;
+  logic              [       TableEntries-1:0]                   shared_valid_q;
+  logic              [       TableEntries-1:0]                   shared_valid_d;
+  shared_entry_t     [       TableEntries-1:0]                   shared_q;
+  shared_entry_t     [       TableEntries-1:0]                   shared_d;
+  logic              [       TableEntries-1:0]                   shared_load;
+  grt_tag_t          [     ElimQueueDepth-1:0]                   queue_q;
+  pointer_t                                                      head_q;
+  pointer_t                                                      head_d;
+  pointer_t                                                      tail_q;
+  pointer_t                                                      tail_d;
+  pointer_t          [     NumCheckpoints-1:0]                   checkpoint_tail_q;
+  pointer_t          [     NumCheckpoints-1:0]                   checkpoint_tail_d;
+  logic              [     NumCheckpoints-1:0]                   checkpoint_load;
 
   // Queue occupancy
-  pointer_t                                                 queue_length;
-  logic              [     ElimQueueDepth-1:0]              queue_live;
+  pointer_t                                                      queue_length;
+  logic              [     ElimQueueDepth-1:0]                   queue_live;
 
   // S2 decision
-  logic              [        DecodeWidth-1:0]              candidate;
-  logic              [        DecodeWidth-1:0]              fresh;
-  grt_slot_t         [        DecodeWidth-1:0]              fresh_slot;
-  grt_tag_t          [       MapReadPorts-1:0]              port_held_tag;
-  grt_tag_t          [        DecodeWidth-1:0]              held_tag;
-  sharer_t           [        DecodeWidth-1:0]              held_count;
-  sharer_t           [        DecodeWidth-1:0]              held_queued;
-  grt_tag_t          [        DecodeWidth-1:0]              root_tag;
-  grt_group_count_t  [        DecodeWidth-1:0]              sharers_before;
-  grt_group_count_t  [        DecodeWidth-1:0]              candidates_before;
-  logic              [        DecodeWidth-1:0]              eliminated;
+  logic              [        DecodeWidth-1:0]                   candidate;
+  logic              [        DecodeWidth-1:0]                   fresh;
+  grt_slot_t         [        DecodeWidth-1:0]                   fresh_slot;
+  grt_tag_t          [       MapReadPorts-1:0]                   port_held_tag;
+  grt_tag_t          [        DecodeWidth-1:0]                   held_tag;
+  sharer_t           [        DecodeWidth-1:0]                   held_count;
+  sharer_t           [        DecodeWidth-1:0]                   held_queued;
+  grt_tag_t          [        DecodeWidth-1:0]                   root_tag;
+  grt_group_count_t  [        DecodeWidth-1:0]                   sharers_before;
+  grt_group_count_t  [        DecodeWidth-1:0]                   candidates_before;
+  logic              [        DecodeWidth-1:0]                   eliminated;
 
   // S2 queue and checkpoint writes
-  grt_group_count_t  [        DecodeWidth-1:0]              eliminated_before;
-  grt_group_count_t                                         eliminated_count;
-  grt_group_count_t  [CheckpointsPerGroup-1:0]              eliminated_through;
-  logic              [     ElimQueueDepth-1:0]              queue_load;
-  grt_tag_t          [     ElimQueueDepth-1:0]              queue_d;
+  grt_group_count_t  [        DecodeWidth-1:0]                   eliminated_before;
+  grt_group_count_t                                              eliminated_count;
+  grt_group_count_t  [CheckpointsPerGroup-1:0]                   eliminated_through;
+  logic              [     ElimQueueDepth-1:0]                   queue_load;
+  grt_tag_t          [     ElimQueueDepth-1:0]                   queue_d;
 
   // Retirement
-  logic              [        RetireWidth-1:0]              retire_eliminated;
-  grt_retire_count_t                                        pop_count;
-  sharer_t           [        RetireWidth-1:0]              release_count;
-  logic              [        RetireWidth-1:0]              retire_freed;
-  logic              [        RetireWidth-1:0]              retire_kept;
-  logic              [        RetireWidth-1:0][NumPhys-1:0] increment_hot;
-  logic              [        RetireWidth-1:0][NumPhys-1:0] decrement_hot;
+  logic              [        RetireWidth-1:0]                   retire_eliminated;
+  grt_retire_count_t                                             pop_count;
+  sharer_t           [        RetireWidth-1:0]                   release_count;
+  logic              [        RetireWidth-1:0]                   retire_freed;
+  logic              [        RetireWidth-1:0]                   retire_kept;
+  logic              [        RetireWidth-1:0][TableEntries-1:0] old_match;
+  logic              [        RetireWidth-1:0][TableEntries-1:0] new_match;
+  logic              [        RetireWidth-1:0]                   new_hit;
+  logic              [        RetireWidth-1:0]                   take;
+  sharer_t           [        RetireWidth-1:0]                   take_count;
+  rank_t             [       TableEntries-1:0]                   free_rank;
 
   // Unused fields of the shared steering types
-  logic                                                     unused_fields;
+  logic                                                          unused_fields;
 
   always_comb begin
     unused_fields = 1'b0;
@@ -183,12 +161,6 @@ module grt_mvelim
     for (int unsigned p = 0; p < MapReadPorts; p++) begin
       unused_fields ^= ^{rename_mvelim_lookup_s2[p].valid, rename_mvelim_lookup_s2[p].index};
     end
-  end
-
-  // Widen the counts
-  always_comb begin
-    count_view              = '0;
-    count_view[NumPhys-1:0] = count_q;
   end
 
   // Mark live queue entries, from the head up to the tail
@@ -254,7 +226,7 @@ module grt_mvelim
       end
     end
 
-    assign held_count[i]  = read_count(count_view, held_tag[i]);
+    assign held_count[i]  = match_count(shared_valid_q, shared_q, held_tag[i]);
     assign held_queued[i] = count_saturate(queue_match);
 
     // Take the fresh tag for the output only
@@ -389,7 +361,7 @@ module grt_mvelim
   // ---------------------------------------------------------------------------
   // Retirement
   // Each group is applied on one edge. The release decision of every entry is closed
-  // form over the entries before it, and each tag sums its increments and decrements.
+  // form over the entries before it, and the table is written once per distinct tag.
 
   always_comb begin
     pop_count = '0;
@@ -400,9 +372,18 @@ module grt_mvelim
     end
   end
 
-  // Read the count of every old tag
+  // Match the retiring tags against the table
   for (genvar k = 0; k < RetireWidth; k++) begin : g_release
-    assign release_count[k] = read_count(count_view, retire_mvelim_release_r1[k].old_tag);
+    always_comb begin
+      release_count[k] = '0;
+      for (int unsigned e = 0; e < TableEntries; e++) begin
+        old_match[k][e] = shared_valid_q[e]
+                          && (shared_q[e].tag == retire_mvelim_release_r1[k].old_tag);
+        new_match[k][e] = shared_valid_q[e] && (shared_q[e].tag == retire_mvelim_release_r1[k].tag);
+        release_count[k] |= shared_q[e].count & {2{old_match[k][e]}};
+      end
+      new_hit[k] = |new_match[k];
+    end
   end
 
   // Free an old tag when no reference is left to it before this entry
@@ -427,34 +408,130 @@ module grt_mvelim
 
   assign mvelim_retire_free_r1 = retire_freed;
 
-  // Decode the tags that each entry adds to and takes from
-  for (genvar k = 0; k < RetireWidth; k++) begin : g_retire
-    assign increment_hot[k] = decode_tag(retire_eliminated[k], retire_mvelim_release_r1[k].tag);
-    assign decrement_hot[k] = decode_tag(retire_kept[k], retire_mvelim_release_r1[k].old_tag);
+  // Find the first increment of each tag that has no entry, and the final count of that tag
+  // The count is the tag's increments less its kept releases over the whole group, modulo four.
+  always_comb begin
+    for (int unsigned k = 0; k < RetireWidth; k++) begin
+      grt_tag_t tag;
+      logic     repeated;
+      tag           = retire_mvelim_release_r1[k].tag;
+      repeated      = 1'b0;
+      take_count[k] = '0;
+      for (int unsigned j = 0; j < RetireWidth; j++) begin
+        logic same_increment;
+        same_increment = retire_eliminated[j] && (retire_mvelim_release_r1[j].tag == tag);
+        if (j < k) begin
+          repeated |= same_increment;
+        end
+        take_count[k] = take_count[k] + sharer_t'(same_increment)
+                        - sharer_t'(retire_kept[j] && (retire_mvelim_release_r1[j].old_tag == tag));
+      end
+      take[k] = retire_eliminated[k] && !new_hit[k] && !repeated;
+    end
   end
 
-  // Add the increments and subtract the kept releases of each tag
-  // Each entry gives +1, -1 or 0 modulo four, and a tree sums them. Counts wrap
-  // modulo four, and the checker shows that no count leaves 0 to 3.
-  for (genvar t = 0; t < NumPhys; t++) begin : g_tag
+  // Rank the free entries from the registered valid bits
+  // Entry e with rank n serves the take of retirement entry n, so the placement waits on neither
+  // the match nor the closed form. At most SharedBound entries are valid at the start of a cycle,
+  // so every retirement entry has a free entry of its own.
+  always_comb begin
+    rank_t rank;
+    rank = '0;
+    for (int unsigned e = 0; e < TableEntries; e++) begin
+      free_rank[e] = rank;
+      if (!shared_valid_q[e] && (rank != rank_t'(RetireWidth))) begin
+        rank++;
+      end
+    end
+  end
+
+  // Update each entry once per cycle
+  // A valid entry adds the increments and subtracts the kept releases of its tag, as +1, -1 or 0
+  // per retirement entry summed by a tree modulo four. A free entry takes the tag of the
+  // retirement entry of its rank. An entry whose final count is zero is left free.
+  for (genvar e = 0; e < TableEntries; e++) begin : g_entry
+    logic    owned;
+    logic    touched;
+    sharer_t net;
+    sharer_t updated;
+    sharer_t taken_count;
+    grt_tag_t taken_tag;
+
     always_comb begin
       sharer_t [RetireWidth-1:0] step;
+      touched = 1'b0;
       for (int unsigned k = 0; k < RetireWidth; k++) begin
-        step[k] = {
-          decrement_hot[k][t] && !increment_hot[k][t], increment_hot[k][t] ^ decrement_hot[k][t]
-        };
+        logic up;
+        logic down;
+        up      = retire_eliminated[k] && new_match[k][e];
+        down    = retire_kept[k] && old_match[k][e];
+        step[k] = {down && !up, up ^ down};
+        touched |= (retire_eliminated[k] && new_match[k][e])
+                   || (retire_mvelim_release_r1[k].valid && old_match[k][e]);
       end
       for (int unsigned span = 1; span < RetireWidth; span *= 2) begin
         for (int unsigned k = 0; k + span < RetireWidth; k += 2 * span) begin
           step[k] = step[k] + step[k+span];
         end
       end
-      count_d[t] = count_q[t] + step[0];
+      net = step[0];
+    end
+
+    assign updated = shared_q[e].count + net;
+
+    // Select the take of this entry's rank
+    always_comb begin
+      owned       = 1'b0;
+      taken_count = '0;
+      taken_tag   = '0;
+      for (int unsigned k = 0; k < RetireWidth; k++) begin
+        logic mine;
+        mine = !shared_valid_q[e] && (free_rank[e] == rank_t'(k)) && take[k];
+        owned |= mine;
+        taken_count |= take_count[k] & {2{mine}};
+        taken_tag |= retire_mvelim_release_r1[k].tag & {TagBits{mine}};
+      end
+    end
+
+    always_comb begin
+      if (shared_valid_q[e]) begin
+        shared_load[e]    = touched;
+        shared_valid_d[e] = updated != '0;
+        shared_d[e].tag   = shared_q[e].tag;
+        shared_d[e].count = updated;
+      end else begin
+        shared_load[e]    = owned;
+        shared_valid_d[e] = taken_count != '0;
+        shared_d[e].tag   = taken_tag;
+        shared_d[e].count = taken_count;
+      end
+    end
+  end
+
+  // Store the table
+  // Only the valid bits are reset, because a tag and count are read only while valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_valid_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < TableEntries; e++) begin
+        if (shared_load[e]) begin
+          shared_valid_q[e] <= shared_valid_d[e];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < TableEntries; e++) begin
+      if (shared_load[e]) begin
+        shared_q[e] <= shared_d[e];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Pointers and counts
+  // Queue pointers
 
   // Pop one entry per retiring eliminated move
   assign head_d = head_q + pointer_t'(pop_count);
@@ -477,13 +554,11 @@ module grt_mvelim
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      head_q  <= '0;
-      tail_q  <= '0;
+      head_q <= '0;
+      tail_q <= '0;
     end else begin
-      count_q <= count_d;
-      head_q  <= head_d;
-      tail_q  <= tail_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
     end
   end
 

@@ -586,7 +586,9 @@ module grt_formal_harness
     logic [PositionBits:0] free_head;
     logic [PositionBits:0] free_tail;
     logic [PositionBits:0] free_span;
-    logic [NumTags-1:0][1:0] shared_count;
+    localparam int unsigned SharedEntries = (ArchRegs - FirstReg[d]) / 2 + RetireWidth;
+    logic [SharedEntries-1:0] shared_valid;
+    logic [SharedEntries-1:0][TagBits+1:0] shared_entries;
     grt_tag_t [ElimQueueDepth-1:0] queue;
     logic [QueueBits:0] queue_head;
     logic [QueueBits:0] queue_tail;
@@ -598,7 +600,8 @@ module grt_formal_harness
     assign free_array = u_grt_rename.g_domain[d].u_grt_free.array_q;
     assign free_head = u_grt_rename.g_domain[d].u_grt_free.head_q;
     assign free_tail = u_grt_rename.g_domain[d].u_grt_free.tail_q;
-    assign shared_count = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.count_q;
+    assign shared_valid = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.shared_valid_q;
+    assign shared_entries = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.shared_q;
     assign queue = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.queue_q;
     assign queue_head = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.head_q;
     assign queue_tail = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.tail_q;
@@ -618,10 +621,16 @@ module grt_formal_harness
       end
     end
 
-    // Add each committed sharer count to the queued eliminations of its tag
+    // Add the committed sharer counts of the table entries of a tag to its queued eliminations
+    // A second entry of one tag adds its count again, so the sum shows it.
     always_comb begin
       for (int unsigned t = 0; t < NumTags; t++) begin
-        sharers[t] = grt_formal_refs_t'(shared_count[t]);
+        sharers[t] = '0;
+        for (int unsigned e = 0; e < SharedEntries; e++) begin
+          sharers[t] += grt_formal_refs_t'(shared_entries[e][1:0]) &
+              {$bits(grt_formal_refs_t) {
+               shared_valid[e] && (shared_entries[e][TagBits+1:2] == grt_tag_t'(t))}};
+        end
         for (int unsigned e = 0; e < ElimQueueDepth; e++) begin
           logic [QueueBits-1:0] offset;
           offset = QueueBits'(e) - queue_head[QueueBits-1:0];

@@ -220,6 +220,11 @@ module grt_mvelim_tb
     int stat_double_release;
     int stat_mixed_release;
     int stat_resets;
+    int stat_table_max;
+    int stat_table_takes;
+    int stat_table_frees;
+    int stat_table_swaps;
+    int stat_table_wide;
 
     function new();
       domain       = grt_domain_e'(DomainIndex);
@@ -1178,6 +1183,13 @@ module grt_mvelim_tb
       end
     endfunction
 
+    // Count the tags that have a committed count
+    function int shared_tags();
+      int total = 0;
+      foreach (count[t]) total += int'(count[t] != 0);
+      return total;
+    endfunction
+
     function void report(string phase);
       $display("[%s] %s cycle %0d commits %0d eliminated %0d fallbacks %0d by count %0d by queue, fresh %0d departed %0d chain %0d shared %0d saturated %0d",
                test_name, phase, cycle, stat_commits, stat_eliminated, stat_fallback_count, stat_fallback_queue,
@@ -1186,6 +1198,8 @@ module grt_mvelim_tb
                test_name, phase, stat_restores, stat_walks, stat_walk_redirects, stat_walk_restores, stat_rewinds,
                stat_flushes, stat_frees, stat_kept, stat_double_release, stat_mixed_release, stat_queue_full,
                stat_stalls, stat_resets);
+      $display("[%s] %s shared-tag table: most entries %0d, takes %0d, frees %0d, cycles with both %0d, cycles with four of each %0d",
+               test_name, phase, stat_table_max, stat_table_takes, stat_table_frees, stat_table_swaps, stat_table_wide);
     endfunction
 
     function void require(int value, string what);
@@ -1245,6 +1259,43 @@ module grt_mvelim_tb
 
   bit cycle_request;
   bit model_ready;
+  localparam int TableEntries = (ArchRegs - FirstReg[DomainIndex]) / 2 + RetireWidth;
+
+  logic [TableEntries-1:0] table_valid_seen;
+
+  // Compare the shared-tag table with the model's committed counts
+  // Every tag with a nonzero count must have exactly one valid entry with that count, and no
+  // other entry may be valid.
+  function automatic void check_table();
+    int entries_of[NumPhys];
+    int occupancy = 0;
+    int takes = 0;
+    int frees = 0;
+    foreach (entries_of[t]) entries_of[t] = 0;
+    for (int e = 0; e < TableEntries; e++) begin
+      takes += int'(u_mvelim.shared_valid_q[e] && !table_valid_seen[e]);
+      frees += int'(!u_mvelim.shared_valid_q[e] && table_valid_seen[e]);
+      if (!u_mvelim.shared_valid_q[e]) continue;
+      occupancy++;
+      if (int'(u_mvelim.shared_q[e].tag) >= NumPhys) model.fail($sformatf("table entry %0d holds tag %0d out of range", e, u_mvelim.shared_q[e].tag));
+      entries_of[u_mvelim.shared_q[e].tag]++;
+      if (int'(u_mvelim.shared_q[e].count) != model.count[u_mvelim.shared_q[e].tag]) begin
+        model.fail($sformatf("table entry %0d: tag %0d with count %0d, model count %0d", e, u_mvelim.shared_q[e].tag,
+                             u_mvelim.shared_q[e].count, model.count[u_mvelim.shared_q[e].tag]));
+      end
+    end
+    foreach (entries_of[t]) begin
+      if (entries_of[t] != int'(model.count[t] != 0)) begin
+        model.fail($sformatf("tag %0d with model count %0d has %0d table entries", t, model.count[t], entries_of[t]));
+      end
+    end
+    if (occupancy > model.stat_table_max) model.stat_table_max = occupancy;
+    model.stat_table_takes += takes;
+    model.stat_table_frees += frees;
+    model.stat_table_swaps += int'(takes > 0 && frees > 0);
+    model.stat_table_wide  += int'(takes >= 4 && frees >= 4);
+    table_valid_seen = u_mvelim.shared_valid_q;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Cycle driver
@@ -1308,6 +1359,7 @@ module grt_mvelim_tb
       @(posedge clk_i);
       #1;
       model.update();
+      check_table();
       cycle_request = 1'b0;
     end
   end
@@ -1333,6 +1385,7 @@ module grt_mvelim_tb
     end
     rst_ni = 1'b1;
     model.reset();
+    table_valid_seen = '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1422,6 +1475,7 @@ module grt_mvelim_tb
     model.require(model.stat_double_release, "tag released twice in a group");
     model.require(model.stat_mixed_release, "increment and release of a tag in a group");
     model.require(model.stat_resets, "reset");
+    model.require(model.stat_table_swaps, "table free and take in one cycle");
   endtask
 
   task automatic test_saturate();
@@ -1707,6 +1761,138 @@ module grt_mvelim_tb
     drain();
   endtask
 
+  // Retire the oldest entries in the cycle of a recovery
+  task automatic retire_during(event_kind_e kind, int target, int entries);
+    int waited = 0;
+    model.retire_request     = entries;
+    model.request_kind       = kind;
+    model.request_checkpoint = target;
+    model.request_seq        = target;
+    run_cycle();
+    if (model.retire_request >= 0 || model.request_kind != EVENT_NONE) begin
+      model.fail($sformatf("%0d retirements and %s did not meet in one cycle", entries, kind.name()));
+    end
+    $display("[%s] %0d entries retired with %s", model.test_name, entries, kind.name());
+    while (model.walking || model.flush_pending()) begin
+      run_cycle();
+      if (++waited > 100) model.fail($sformatf("recovery %s did not finish", kind.name()));
+    end
+    run_cycle();
+  endtask
+
+  task automatic test_table_takes();
+    model.knobs_directed();
+
+    // Move a tag and release it in one group, so that no entry is left
+    model.begin_group();
+    model.add_move(11, 10);
+    model.add_write(10);
+    send("mv x11,x10; write x10");
+    model.expect_decisions("move then write", "E-");
+    repeat (ReleaseDelay) run_cycle();
+    retire(2);
+    model.expect_releases("move and release", "FK");
+    if (model.shared_tags() != 0) model.fail("a tag is shared after the move and its release");
+    model.begin_group();
+    model.add_write(11);
+    send("write x11");
+    drain();
+    model.expect_releases("last reference", "F");
+
+    // Move one tag twice in one group, then release its three references
+    model.begin_group();
+    model.add_move(12, 1);
+    model.add_move(13, 1);
+    send("mv x12,x1; mv x13,x1");
+    model.expect_decisions("two moves", "EE");
+    repeat (ReleaseDelay) run_cycle();
+    retire(2);
+    if (model.shared_tags() != 1) model.fail("two moves of one tag did not share it once");
+    model.begin_group();
+    model.add_write(1);
+    model.add_write(12);
+    send("write x1; write x12");
+    repeat (ReleaseDelay) run_cycle();
+    retire(2);
+    model.expect_releases("first two references", "KK");
+    model.begin_group();
+    model.add_write(13);
+    send("write x13");
+    drain();
+    model.expect_releases("third reference", "F");
+
+    // Take, release and move again in one group, ending at count 1
+    model.begin_group();
+    model.add_move(14, 2);
+    model.add_move(15, 2);
+    model.add_write(2);
+    model.add_move(16, 14);
+    model.add_write(14);
+    send("mv x14,x2; mv x15,x2; write x2; mv x16,x14; write x14");
+    model.expect_decisions("mixed", "EE-E-");
+    repeat (ReleaseDelay) run_cycle();
+    retire(5);
+    model.expect_releases("mixed", "FFKFK");
+    if (model.shared_tags() != 1) model.fail("the mixed group did not leave one shared tag");
+    drain();
+  endtask
+
+  task automatic test_table_full();
+    event_kind_e kinds[4] = '{EVENT_NONE, EVENT_RESTORE, EVENT_WALK, EVENT_FLUSH};
+    int bound = model.num_regs / 2;
+    model.knobs_directed();
+    foreach (kinds[round]) begin
+      int branch_checkpoint;
+      int branch_seq;
+
+      // Give every register a tag of its own
+      for (int r = model.first_reg; r < model.first_reg + model.num_regs; r += DecodeWidth) begin
+        model.begin_group();
+        for (int i = r; i < model.min_int(r + DecodeWidth, model.first_reg + model.num_regs); i++) model.add_write(i);
+        send("writes");
+      end
+      drain();
+
+      // Share every pair of registers, which fills the table to its bound
+      for (int p = 0; p < bound; p += DecodeWidth) begin
+        model.begin_group();
+        for (int i = p; i < model.min_int(p + DecodeWidth, bound); i++) model.add_move(2 * i + 2, 2 * i + 1);
+        send("pair moves");
+      end
+      drain();
+      if (model.shared_tags() != bound) model.fail($sformatf("%0d shared tags, expected %0d", model.shared_tags(), bound));
+
+      // Free four entries and take four in one group
+      model.begin_group();
+      model.add_write(2);
+      model.add_write(4);
+      model.add_write(6);
+      model.add_write(8);
+      model.add_move(1, 2);
+      model.add_move(3, 4);
+      send("write x2, x4, x6, x8; mv x1,x2; mv x3,x4");
+      model.expect_decisions("takes", "----EE");
+      model.begin_group();
+      model.add_move(5, 6);
+      model.add_move(7, 8);
+      model.add_branch(kinds[round] == EVENT_RESTORE);
+      model.add_move(9, 2);
+      model.add_write(10);
+      send("mv x5,x6; mv x7,x8; branch; mv x9,x2; write x10");
+      model.expect_decisions("takes and squashed moves", "EE-E-");
+      branch_checkpoint = model.last_checkpoint[2];
+      branch_seq        = model.last_seq[2];
+      repeat (ReleaseDelay) run_cycle();
+      if (kinds[round] == EVENT_NONE) retire(8);
+      else retire_during(kinds[round], (kinds[round] == EVENT_RESTORE) ? branch_checkpoint : branch_seq, 8);
+      model.expect_releases("frees and takes", "KKKKFFFF");
+      if (model.shared_tags() != bound) model.fail($sformatf("%0d shared tags after the group, expected %0d", model.shared_tags(), bound));
+      drain();
+    end
+    model.require(model.stat_table_wide, "cycle with four frees and four takes");
+    if (model.stat_table_max != bound) model.fail($sformatf("table held at most %0d entries, expected %0d", model.stat_table_max, bound));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
 
@@ -1727,6 +1913,8 @@ module grt_mvelim_tb
       "shared_root": test_shared_root();
       "queue_full":  test_queue_full();
       "retire_mix":  test_retire_mix();
+      "table_takes": test_table_takes();
+      "table_full":  test_table_full();
       default:       model.fail("unknown test");
     endcase
 

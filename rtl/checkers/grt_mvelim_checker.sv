@@ -3,10 +3,12 @@
 module grt_mvelim_checker
   import grt_pkg::*;
 #(
-    parameter  int unsigned NumPhys     = 224,
-    localparam int unsigned QueueBits   = $clog2(ElimQueueDepth),
-    localparam int unsigned PointerBits = QueueBits + 1,
-    localparam int          SharerLimit = 3
+    parameter  int unsigned NumPhys      = 224,
+    parameter  int unsigned SharedBound  = 15,
+    parameter  int unsigned TableEntries = SharedBound + RetireWidth,
+    localparam int unsigned QueueBits    = $clog2(ElimQueueDepth),
+    localparam int unsigned PointerBits  = QueueBits + 1,
+    localparam int          SharerLimit  = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,7 +22,8 @@ module grt_mvelim_checker
     input grt_release_t [RetireWidth-1:0] retire_mvelim_release_r1,
     input logic [RetireWidth-1:0] mvelim_retire_free_r1,
     input logic [DecodeWidth-1:0] candidate,
-    input logic [NumPhys-1:0][1:0] count_q,
+    input logic [TableEntries-1:0] shared_valid_q,
+    input logic [TableEntries-1:0][TagBits+1:0] shared_q,
     input grt_tag_t [ElimQueueDepth-1:0] queue_q,
     input logic [PointerBits-1:0] head_q,
     input logic [PointerBits-1:0] tail_q,
@@ -32,6 +35,17 @@ module grt_mvelim_checker
   int pop_count;
   int restore_length;
   logic [ElimQueueDepth-1:0] queue_live;
+
+  // Committed count of every tag, written from the retirement groups by the release rule
+  int count_q[NumPhys];
+  int count_d[NumPhys];
+
+  // Shared-tag table against the counts
+  int table_occupancy;
+  int table_entries_of[NumPhys];
+  int table_count_of[NumPhys];
+  int table_stray;
+  int table_wrong_tag;
 
   // Sharer bound over every tag
   int worst_tag;
@@ -67,7 +81,7 @@ module grt_mvelim_checker
     worst_references = 0;
     for (int t = 0; t < NumPhys; t++) begin
       int references;
-      references = int'(count_q[t]);
+      references = count_q[t];
       for (int e = 0; e < ElimQueueDepth; e++) begin
         if (queue_live[e] && int'(queue_q[e]) == t) begin
           references++;
@@ -86,7 +100,7 @@ module grt_mvelim_checker
       references_before[k] = 0;
       expect_freed[k] = 1'b0;
       if (int'(retire_mvelim_release_r1[k].old_tag) < NumPhys) begin
-        references_before[k] = int'(count_q[retire_mvelim_release_r1[k].old_tag]);
+        references_before[k] = count_q[retire_mvelim_release_r1[k].old_tag];
       end
       for (int j = 0; j < k; j++) begin
         if (retire_mvelim_release_r1[j].valid && retire_mvelim_release_r1[j].eliminated &&
@@ -105,10 +119,10 @@ module grt_mvelim_checker
       new_tag_after[k] = 0;
       freed_then_shared[k] = 1'b0;
       if (int'(retire_mvelim_release_r1[k].old_tag) < NumPhys) begin
-        old_tag_after[k] = int'(count_q[retire_mvelim_release_r1[k].old_tag]);
+        old_tag_after[k] = count_q[retire_mvelim_release_r1[k].old_tag];
       end
       if (int'(retire_mvelim_release_r1[k].tag) < NumPhys) begin
-        new_tag_after[k] = int'(count_q[retire_mvelim_release_r1[k].tag]);
+        new_tag_after[k] = count_q[retire_mvelim_release_r1[k].tag];
       end
       for (int j = 0; j < RetireWidth; j++) begin
         if (retire_mvelim_release_r1[j].valid && retire_mvelim_release_r1[j].eliminated) begin
@@ -130,6 +144,59 @@ module grt_mvelim_checker
             new_tag_after[k]--;
           end
         end
+      end
+    end
+  end
+
+  // Apply the group to the counts, increments first and then the kept releases
+  always_comb begin
+    count_d = count_q;
+    for (int k = 0; k < RetireWidth; k++) begin
+      if (retire_mvelim_release_r1[k].valid && retire_mvelim_release_r1[k].eliminated &&
+          int'(retire_mvelim_release_r1[k].tag) < NumPhys) begin
+        count_d[retire_mvelim_release_r1[k].tag]++;
+      end
+      if (retire_mvelim_release_r1[k].valid && !expect_freed[k] &&
+          int'(retire_mvelim_release_r1[k].old_tag) < NumPhys) begin
+        count_d[retire_mvelim_release_r1[k].old_tag]--;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NumPhys; t++) begin
+        count_q[t] <= 0;
+      end
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  // Collect the valid entries of each tag, and find the first tag whose entries disagree with its count
+  always_comb begin
+    table_occupancy = 0;
+    table_wrong_tag = -1;
+    table_stray = -1;
+    for (int t = 0; t < NumPhys; t++) begin
+      table_entries_of[t] = 0;
+      table_count_of[t]   = 0;
+    end
+    for (int e = 0; e < TableEntries; e++) begin
+      if (shared_valid_q[e]) begin
+        table_occupancy++;
+        if (int'(shared_q[e][TagBits+1:2]) < NumPhys) begin
+          table_entries_of[shared_q[e][TagBits+1:2]]++;
+          table_count_of[shared_q[e][TagBits+1:2]] = int'(shared_q[e][1:0]);
+        end else if (table_stray < 0) begin
+          table_stray = e;
+        end
+      end
+    end
+    for (int t = NumPhys - 1; t >= 0; t--) begin
+      if (table_entries_of[t] != int'(count_q[t] != 0) ||
+          (count_q[t] != 0 && table_count_of[t] != count_q[t])) begin
+        table_wrong_tag = t;
       end
     end
   end
@@ -164,6 +231,35 @@ module grt_mvelim_checker
   // can overflow it.
   assert property (@(posedge clk_i) disable iff (!rst_ni) worst_references <= SharerLimit)
   else $error("tag %0d has %0d committed and queued sharers", worst_tag, worst_references);
+
+  // Shared-tag table
+  // At most SharedBound tags are shared at the start of a cycle, so each of the RetireWidth
+  // takes of a group finds a free entry that no free of the same group has to provide.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_occupancy <= SharedBound)
+  else
+    $error(
+        "shared-tag table holds %0d entries, more than the %0d shared tags possible",
+        table_occupancy,
+        SharedBound
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_stray < 0)
+  else
+    $error(
+        "shared-tag entry %0d holds tag %0d out of range",
+        table_stray,
+        shared_q[table_stray][TagBits+1:2]
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_wrong_tag < 0)
+  else
+    $error(
+        "tag %0d has committed count %0d but %0d table entries with count %0d",
+        table_wrong_tag,
+        count_q[table_wrong_tag],
+        table_entries_of[table_wrong_tag],
+        table_count_of[table_wrong_tag]
+    );
 
   for (genvar e = 0; e < ElimQueueDepth; e++) begin : gen_queue
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -267,7 +363,9 @@ module grt_mvelim_checker
 endmodule
 
 bind grt_mvelim grt_mvelim_checker #(
-    .NumPhys(NumPhys)
+    .NumPhys     (NumPhys),
+    .SharedBound (SharedBound),
+    .TableEntries(TableEntries)
 ) u_grt_mvelim_checker (
     .clk_i                       (clk_i),
     .rst_ni                      (rst_ni),
@@ -281,7 +379,8 @@ bind grt_mvelim grt_mvelim_checker #(
     .retire_mvelim_release_r1    (retire_mvelim_release_r1),
     .mvelim_retire_free_r1       (mvelim_retire_free_r1),
     .candidate                   (candidate),
-    .count_q                     (count_q),
+    .shared_valid_q              (shared_valid_q),
+    .shared_q                    (shared_q),
     .queue_q                     (queue_q),
     .head_q                      (head_q),
     .tail_q                      (tail_q),
