@@ -5,6 +5,8 @@ The scalar build synthesizes to 24,704 µm² of ASAP7 cells at the slow corner (
 Most of that area is in two structures that exist once per domain.
 The sharer counts of move elimination (two bits per tag, updated by eight retirements per cycle) and the eight checkpoint maps each take about a fifth of the block.
 The rest of the rename maps, the free lists and the ready bits follow, and steering, recovery and retirement together take less than a twentieth.
+These figures were measured on release 1.0.
+The sharer counts have since been replaced by the shared-tag table described below, and the block has not been measured again.
 
 Measuring area
 --------------
@@ -213,13 +215,44 @@ Each structure is one register group of ``build/area/hier.txt`` with the logic t
 
 The flat report ranks the same two structures first, the sharer counts at 5,190 µm² (21.0%) and the checkpoint maps at 4,743 µm² (19.2%).
 
+Shared-tag table
+----------------
+
+Each ``grt_mvelim`` now keeps its committed sharer counts in a table of shared tags instead of a count for every tag.
+An entry holds a valid bit, a tag and a 2-bit count, and the table has 23 entries in the integer domain and 24 in the FP domain (see the move-elimination section of the interface specification).
+The S2 count read is a match of six root tags against the entries, and the retirement update is a match of the 16 tags of the group against them, in place of a 224:1 or 192:1 read and a decoder per retirement entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Integer
+     - FP
+     - Both domains
+   * - Per-tag counts (release 1.0), 2 bits per tag
+     - 448
+     - 384
+     - 832
+   * - Shared-tag table, 11 bits per entry
+     - 253
+     - 264
+     - 517
+
+The table saves 315 flip-flop bits, counted from the RTL, which brings the estimate for the scalar build from 11,872 to about 11,557 bits.
+Its cell area has not been measured with ``make area`` or ``make synth``, so the tables above still describe release 1.0.
+
+The integer unit alone was mapped onto the ASAP7 RVT cells of the slow corner with plain Yosys (``synth -flatten``, ``dfflibmap``, ``abc``) outside the flow, before and after the change.
+It shrank from 2,596 µm² (25,528 cells, 626 flip-flop bits) to 1,850 µm² (18,523 cells, 431 bits), by 29%.
+This mapping does not use the flow's settings, so its areas are lower than those of the tables above and must not be added to them.
+
 Reducing the area
 -----------------
 
 The table lists the largest savings found, largest first.
 A figure marked as measured compares a synthesis of a modified copy of one module with a synthesis of the unmodified module, both by the flow's synthesis steps and area script on the module alone.
 The unmodified integer map gives 5,693 µm² and the unmodified integer move-elimination unit 5,224 µm² in that setting.
-The copies are not part of the repository, and no change below has been made to the RTL.
+The copies are not part of the repository.
+Only the first change has been made to the RTL since, as the shared-tag table above, with 23 and 24 entries instead of 16 so that the entries taken by a retirement group never wait for the entries it frees.
 The savings are hierarchical areas, and a flat synthesis will save somewhat less.
 The timing figures are the stage slacks of ``make synth`` (``sta.scalar``) at 320 MHz: S1 1,103 ps, S2 1,203 ps, retirement 1,292 ps, recovery 1,015 ps and the decode handshake 546 ps.
 

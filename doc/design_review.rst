@@ -141,3 +141,26 @@ These faults were found while the vector build, the random recovery tests, the s
      - Low
      - The wakeup port row of the specification allows each tag on at most one port of its domain, and the ready-bit section states both input rules of ``grt_busy``.
      - ``busy.random``, ``busy.wakeup_alloc``
+
+Review of the area revision
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - mv a1, a0 and addi a0, a0, 1 retire in one group while the tag T of a0 has no table entry. If the move takes an entry (T, 1) and the release of T looks for an entry only at the start of the cycle, T ends with a count of 1 instead of 0 and leaks when a1 is overwritten. Two moves of one tag in one group would take two entries that each read back a count of 1, so T is freed while a third register still maps it.
+     - High
+     - The table is written once per distinct tag of the group, with the start count plus the group's increments minus its kept releases. Only the first increment of a tag without an entry takes one, and the entry is valid only when that final count is nonzero.
+     - ``dir_elim_move_release``, ``dir_elim_double_move``, ``mvelim.table_takes``, and the table assertion of the move-elimination checker in every test
+   * - DR-21
+     - 15 shared pairs fill a table of 16 entries. One retirement group releases four shared tags to zero and eliminates four moves onto new tags, so every take must land in an entry that only the closed form of the same cycle frees. That serial path (match, closed form, net count, n-th free entry, write select) is about 3.5 ns.
+     - High
+     - The table has the bound of shared tags plus ``RetireWidth`` entries (23 integer, 24 FP). Retirement entry *k* takes the free entry of rank *k* among the registered valid bits, in parallel with the closed form, and a free only clears a valid bit.
+     - ``dir_elim_table_full``, ``dir_elim_table_recover``, ``mvelim.table_full``, the occupancy assertion of the move-elimination checker, and ``make synth`` (``sta.scalar``) for the retirement stage, not yet run on the table

@@ -106,7 +106,7 @@ Yosys takes the immediate assertion form, and the Verilator run checks the same 
      - Checked
    * - ``tag_state``
      - ``a_tag_state``, ``a_tag_sharers``, ``a_speculative_mapped``
-     - every tag is held exactly once among the free-list positions from the head up to the tail, the mapped tags and the tags awaiting release; the committed sharer count plus the queued eliminations of a tag equals its count minus one when it is mapped and zero otherwise; the speculative map names mapped tags only
+     - every tag is held exactly once among the free-list positions from the head up to the tail, the mapped tags and the tags awaiting release; the committed sharer count of a tag (the sum of the counts of the table entries that hold it) plus its queued eliminations equals its count minus one when it is mapped and zero otherwise; the speculative map names mapped tags only
    * - ``tag_alloc``
      - ``a_alloc_not_live``
      - every tag allocated when S2 advances has a count of zero, is not awaiting release, and is not allocated by an earlier slot of the same group

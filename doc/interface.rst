@@ -345,7 +345,8 @@ li rd, 0, the hint addi x0, rs, 0 and mv a0, a0 are therefore ordinary micro-ops
 Cross-domain moves and conversions are never eliminated.
 
 An eliminated move maps its destination to the tag of its source and allocates nothing.
-Every physical tag has a 2-bit committed sharer count, and every domain keeps a queue of the source tags of eliminated moves that have not yet retired.
+Every physical tag has a committed sharer count of 0 to 3, and every domain keeps a queue of the source tags of eliminated moves that have not yet retired.
+The committed count of a tag is the number of committed registers that map it, less one, so it is nonzero only while at least two committed registers share the tag.
 A candidate is eliminated only while the committed count of its source tag, plus its entries in the queue, plus earlier eliminations of the same tag in the group, stays below 3 and the queue has room.
 It must also find room in the queue for itself and for every earlier candidate of its group.
 Otherwise it is renamed as an ordinary move that allocates and executes.
@@ -420,7 +421,7 @@ The block is built from these units, each a module of its own.
      - free list, tag pops, stall status, checkpointed heads, committed head, pushes
    * - ``grt_mvelim``
      - integer and FP
-     - elimination decisions, elimination queue with checkpointed tails, committed sharer counts, release decisions
+     - elimination decisions, elimination queue with checkpointed tails, shared-tag table of committed sharer counts, release decisions
    * - ``grt_busy``
      - 1 per domain
      - ready bits, wakeups, allocation clears, last-departed ready bits
@@ -510,7 +511,30 @@ In the second stage it compacts them and drives the pushes.
 Move elimination
 ~~~~~~~~~~~~~~~~
 
-``grt_mvelim`` keeps a 2-bit committed count per tag (reset to zero), a queue of ``ElimQueueDepth`` source tags with a head and a tail, and the tail of every checkpoint.
+``grt_mvelim`` keeps a table of shared tags, a queue of ``ElimQueueDepth`` source tags with a head and a tail, and the tail of every checkpoint.
+Each table entry holds a valid bit, a tag and its 2-bit committed count, and reset clears every valid bit.
+The committed count of a tag is the count of the valid entry that holds it, or zero when no valid entry holds it.
+The table holds exactly the tags with a nonzero count, one entry each.
+
+No more than (``ArchRegs`` − first register) / 2 tags of a domain can be shared by committed registers, which is 15 in the integer domain and 16 in the FP domain.
+The table has that many entries plus ``RetireWidth``, so at least ``RetireWidth`` entries are free at the start of every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Shared tags at most
+     - Table entries
+     - Small configuration (shared tags, entries)
+   * - Integer
+     - 15
+     - 23
+     - 3 and 11
+   * - Floating point
+     - 16
+     - 24
+     - 4 and 12
+
 A slot is a candidate when it is valid with ``move`` set and its destination lies in the unit's domain.
 The root of candidate *i* is the lookup ``rename_mvelim_lookup_s2[root_port]``.
 A root with a group hit is fresh: its tag is ``free_mvelim_tag_s2`` of the hit slot and its count is zero.
@@ -522,3 +546,10 @@ On commit the tags of the eliminated slots are written at the tail in slot order
 A checkpoint write stores the tail after its slot, a restore sets the tail from a checkpoint, ``recover_mvelim_rewind_wk`` moves it back, and a flush copy sets it to the head.
 Flush wins over restore, restore over rewind, and rewind over commit.
 For each valid entry of ``retire_mvelim_release_r1``, an eliminated entry removes the queue head (which must hold its tag) and adds one to the count of its tag, and every entry releases its old tag by the rule in the move-elimination section, driving ``mvelim_retire_free_r1`` high when the tag is freed.
+A released tag that is not freed is kept, and its count falls by one.
+
+The table is written once per distinct tag of the retirement group, on the same edge as the queue pops.
+The final count of a tag is its count at the start of the cycle plus the increments of the group on that tag minus its kept releases, modulo four, and it is never above 3.
+A valid entry takes its final count, and its valid bit is cleared when that count is zero.
+The first eliminated entry of the group whose tag has no valid entry takes a free entry, which becomes valid only when the final count of its tag is nonzero.
+Retirement entry *k* takes the free entry of rank *k*, counting only the entries that are free at the start of the cycle in index order, so an entry freed in the cycle is not taken again before the next one.

@@ -640,3 +640,438 @@ class grt_tb_dir_elim_retire_release extends grt_tb_directed;
   endfunction
 endclass
 
+
+// Retire blocks of consecutive entries, each block in one retirement group
+// Retirement stops in front of the next block until the whole block has completed.
+class grt_tb_elim_block extends grt_tb_directed;
+  int block_pos[$];
+  int block_size[$];
+  int gate_pos[$];
+  int gate;
+  int block;
+  int fired_cycle = -1;
+  int fired_block = -1;
+  int blocks_retired;
+
+  function void begin_block(int size);
+    block_pos.push_back(env.stream.script.size());
+    block_size.push_back(size);
+  endfunction
+
+  // Decode the next entry only once the elimination queues are empty
+  function void wait_for_queues();
+    gate_pos.push_back(env.stream.script.size());
+  endfunction
+
+  function void filler(int count);
+    for (int i = 0; i < count; i++) void'(addi(12 + i % 6, 12 + (i + 1) % 6));
+  endfunction
+
+  // A move enters the model's queue when it is presented, so S2 and the output register must be empty too
+  function bit queues_empty();
+    if (env.dispatch.stage2.size() != 0 || env.dispatch.stage3.size() != 0) return 1'b0;
+    for (int d = 0; d < 2; d++) if (env.model.elim_queue[d].size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Count the tags of a domain that have a committed sharer count
+  function int shared_tags(int d);
+    int total;
+    total = 0;
+    for (int t = 0; t < PhysRegs[d]; t++) total += int'(env.model.sharers[d][t] != 0);
+    return total;
+  endfunction
+
+  // Entries of the buffer head that must be present, and completed, before the block fires
+  virtual function bit ready_to_fire();
+    if (env.dispatch.rob.size() < block_size[block]) return 1'b0;
+    for (int i = 0; i < block_size[block]; i++)
+      if (!env.dispatch.rob[i].completed || env.dispatch.rob[i].wrong_path ||
+          env.dispatch.rob[i].inst.pos != block_pos[block] + i)
+        return 1'b0;
+    return 1'b1;
+  endfunction
+
+  virtual function void fire();
+    force_retire(block_size[block]);
+  endfunction
+
+  // Check the group in the cycle after it retired
+  virtual function void check_block(int index);
+  endfunction
+
+  virtual function void stimulate();
+    int index;
+
+    // Hold the gated group until earlier eliminated moves have retired
+    while (gate < gate_pos.size() && env.decoder.next_pos > gate_pos[gate]) gate++;
+    if (gate < gate_pos.size() && env.decoder.group.size() == 0 &&
+        gate_pos[gate] < env.decoder.next_pos + DecodeWidth && !queues_empty())
+      stop_decode();
+    if (block >= block_pos.size()) return;
+
+    index = -1;
+    foreach (env.dispatch.rob[i])
+      if (!env.dispatch.rob[i].wrong_path && env.dispatch.rob[i].inst.pos == block_pos[block]) index = i;
+    if (index < 0) return;
+    if (index != 0 || !ready_to_fire()) begin
+      force_retire(index);
+      return;
+    end
+    fire();
+    fired_cycle = env.cycle;
+    fired_block = block;
+    block++;
+  endfunction
+
+  virtual function void review(int previous);
+    grt_tb_uop uop;
+    if (previous != fired_cycle) return;
+    fired_cycle = -1;
+    for (int i = 0; i < block_size[fired_block]; i++) begin
+      if (i >= env.dispatch.retiring.size()) begin
+        fail($sformatf("block %0d: %0d of %0d entries retired together", fired_block, env.dispatch.retiring.size(),
+                       block_size[fired_block]));
+        return;
+      end
+      uop = env.dispatch.retiring[i];
+      if (uop.inst.decode.move && uop.inst.name != "addi x0" && !uop.renamed.eliminated)
+        fail($sformatf("%s: the block needs this move eliminated (%s)", uop.describe(),
+                       env.model.elimination_state(uop)));
+    end
+    blocks_retired++;
+    check_block(fired_block);
+  endfunction
+endclass
+
+// mv a1,a0 and addi a0,a0,1 retire in one group, so a0's old tag has no sharer left
+class grt_tb_dir_elim_move_release extends grt_tb_elim_block;
+  int rounds = 16;
+  grt_tb_inst last_release[$];
+  grt_tag_t moved_tag[int];
+  grt_tag_t pending[$];
+  grt_domain_e pending_domain[$];
+  int freed_last;
+  int reallocated;
+
+  virtual function void configure(grt_tb_knobs knobs);
+    super.configure(knobs);
+    knobs.cycles = 1600;
+    knobs.progress_interval = 400;
+  endfunction
+
+  virtual function void build(grt_tb_env env);
+    bit fp;
+    for (int r = 0; r < rounds; r++) begin
+      fp = r >= rounds / 2;
+      void'(write(fp, 10, 9));
+      filler(6 + r % 3);
+      begin_block(2);
+      void'(copy(fp, 11, 10));
+      void'(write(fp, 10, 10));
+      filler(12);
+      last_release.push_back(write(fp, 11, 9));
+      filler(30);
+    end
+    filler(260);
+  endfunction
+
+  virtual function void check_block(int index);
+    grt_tb_uop move;
+    int d;
+    move = env.dispatch.retiring[0];
+    d = int'(move.renamed.dest.domain);
+    moved_tag[index] = move.renamed.dest.tag;
+    if (env.model.sharers[d][move.renamed.dest.tag] != 0)
+      fail($sformatf("%s: tag %0d keeps %0d sharers after its move and release retired together", move.describe(),
+                     move.renamed.dest.tag, env.model.sharers[d][move.renamed.dest.tag]));
+    grt_tb_log::info($sformatf("round %0d: %s retired with the release of tag %0d", index, move.describe(),
+                               move.renamed.dest.tag));
+  endfunction
+
+  virtual function void review(int previous);
+    grt_tb_uop uop;
+    int d;
+    super.review(previous);
+
+    // Check that the moved tag is freed by the overwrite of a1
+    foreach (env.dispatch.retiring[i]) begin
+      uop = env.dispatch.retiring[i];
+      for (int r = 0; r < rounds; r++) begin
+        if (uop.inst != last_release[r]) continue;
+        d = int'(uop.renamed.dest.domain);
+        if (!moved_tag.exists(r) || uop.renamed.dest.old_tag != moved_tag[r])
+          fail($sformatf("%s: releases tag %0d, not the moved tag", uop.describe(), uop.renamed.dest.old_tag));
+        else if (env.model.refs[d][uop.renamed.dest.old_tag] != 0)
+          fail($sformatf("%s: tag %0d not freed by its last reference", uop.describe(), uop.renamed.dest.old_tag));
+        else begin
+          freed_last++;
+          pending.push_back(uop.renamed.dest.old_tag);
+          pending_domain.push_back(uop.renamed.dest.domain);
+        end
+      end
+    end
+
+    // Count reallocations of the freed tags
+    foreach (stage3_seen[i]) begin
+      uop = stage3_seen[i];
+      if (!uop.renamed.dest.valid || uop.renamed.eliminated) continue;
+      foreach (pending[k])
+        if (pending[k] == uop.renamed.dest.tag && pending_domain[k] == uop.renamed.dest.domain) begin
+          pending.delete(k);
+          pending_domain.delete(k);
+          reallocated++;
+          break;
+        end
+    end
+  endfunction
+
+  virtual function void conclude();
+    require("moves retired with the release of their tag", blocks_retired, rounds);
+    require("moved tags freed by the overwrite of the copy", freed_last, rounds);
+    require("of them reallocated", reallocated, rounds / 2);
+  endfunction
+endclass
+
+// Two moves of one tag retire in one group, alone, with a release of the tag, or onto a shared tag
+class grt_tb_dir_elim_double_move extends grt_tb_elim_block;
+  int rounds = 18;
+  int expected[$];
+  grt_tb_inst last_release[$];
+  grt_tag_t moved_tag[int];
+  int variant_seen[3];
+  int freed_last;
+
+  virtual function void configure(grt_tb_knobs knobs);
+    super.configure(knobs);
+    knobs.cycles = 1800;
+    knobs.progress_interval = 400;
+  endfunction
+
+  // Variant r % 3 moves a fresh tag twice, moves it twice and releases it, or moves a shared tag twice
+  virtual function void build(grt_tb_env env);
+    bit fp;
+    for (int r = 0; r < rounds; r++) begin
+      fp = r >= rounds / 2;
+      void'(write(fp, 1, 9));
+      if (r % 3 == 2) void'(copy(fp, 4, 1));
+      filler(6 + r % 4);
+      begin_block(r % 3 == 1 ? 3 : 2);
+      void'(copy(fp, 2, 1));
+      void'(copy(fp, 3, 1));
+      if (r % 3 == 1) void'(write(fp, 1, 9));
+      expected.push_back(r % 3 == 0 ? 2 : r % 3 == 1 ? 1 : 3);
+      filler(8);
+      if (r % 3 != 1) void'(write(fp, 1, 10));
+      filler(8);
+      void'(write(fp, 2, 10));
+      if (r % 3 == 2) begin
+        filler(8);
+        void'(write(fp, 4, 10));
+      end
+      filler(8);
+      last_release.push_back(write(fp, 3, 10));
+      filler(20);
+    end
+    filler(60);
+  endfunction
+
+  virtual function void check_block(int index);
+    grt_tb_uop move;
+    int d;
+    move = env.dispatch.retiring[0];
+    d = int'(move.renamed.dest.domain);
+    moved_tag[index] = move.renamed.dest.tag;
+    if (env.dispatch.retiring[1].renamed.dest.tag != move.renamed.dest.tag)
+      fail($sformatf("%s: the two moves name tags %0d and %0d", move.describe(), move.renamed.dest.tag,
+                     env.dispatch.retiring[1].renamed.dest.tag));
+    if (env.model.sharers[d][move.renamed.dest.tag] != expected[index])
+      fail($sformatf("round %0d: tag %0d has %0d sharers after the group, expected %0d", index, move.renamed.dest.tag,
+                     env.model.sharers[d][move.renamed.dest.tag], expected[index]));
+    variant_seen[index % 3]++;
+    grt_tb_log::info($sformatf("round %0d: two moves of tag %0d retired together, %0d sharers", index,
+                               move.renamed.dest.tag, expected[index]));
+  endfunction
+
+  virtual function void review(int previous);
+    grt_tb_uop uop;
+    int d;
+    super.review(previous);
+    foreach (env.dispatch.retiring[i]) begin
+      uop = env.dispatch.retiring[i];
+      for (int r = 0; r < rounds; r++) begin
+        if (uop.inst != last_release[r]) continue;
+        d = int'(uop.renamed.dest.domain);
+        if (!moved_tag.exists(r) || uop.renamed.dest.old_tag != moved_tag[r])
+          fail($sformatf("%s: releases tag %0d, not the moved tag", uop.describe(), uop.renamed.dest.old_tag));
+        else if (env.model.refs[d][uop.renamed.dest.old_tag] != 0)
+          fail($sformatf("%s: tag %0d not freed by its last reference", uop.describe(), uop.renamed.dest.old_tag));
+        else freed_last++;
+      end
+    end
+  endfunction
+
+  virtual function void conclude();
+    require("two moves of a fresh tag in one group", variant_seen[0], rounds / 3);
+    require("two moves and a release of a fresh tag in one group", variant_seen[1], rounds / 3);
+    require("two moves of a shared tag in one group", variant_seen[2], rounds / 3);
+    require("moved tags freed by their last reference", freed_last, rounds);
+  endfunction
+endclass
+
+// Every register pair shares a tag, so the table holds its bound, and one group frees four entries and takes four
+class grt_tb_table_round extends grt_tb_elim_block;
+  int rounds;
+  int round_domain[$];
+  int shared_before[$];
+  int checked[2];
+
+  // Give every register a tag of its own, then share each pair (b, b+1) from the first register b
+  function void share_pairs(bit fp);
+    int first;
+    first = fp ? 0 : 1;
+    wait_for_queues();
+    for (int r = first; r < 32; r++) void'(write(fp, r, r));
+    for (int p = first; p + 1 < 32; p += 2) void'(copy(fp, p + 1, p));
+  endfunction
+
+  function int bound(int d);
+    return (32 - (d == 0 ? 1 : 0)) / 2;
+  endfunction
+
+  virtual function void fire();
+    int d;
+    d = round_domain[block];
+    if (shared_tags(d) != bound(d))
+      fail($sformatf("block %0d: %0d shared tags before the group, expected %0d", block, shared_tags(d), bound(d)));
+    shared_before.push_back(shared_tags(d));
+    super.fire();
+  endfunction
+
+  virtual function void check_block(int index);
+    int d;
+    d = round_domain[index];
+    if (shared_tags(d) != bound(d))
+      fail($sformatf("block %0d: %0d shared tags after the group, expected %0d", index, shared_tags(d), bound(d)));
+    checked[d]++;
+    grt_tb_log::info($sformatf("round %0d: %0d of %0d shared %s tags kept across a group that freed four and took four",
+                               index, shared_tags(d), shared_before[index], d == 0 ? "integer" : "FP"));
+  endfunction
+endclass
+
+class grt_tb_dir_elim_table_full extends grt_tb_table_round;
+  virtual function void configure(grt_tb_knobs knobs);
+    super.configure(knobs);
+    rounds = 8;
+    knobs.cycles = 1500;
+    knobs.progress_interval = 300;
+  endfunction
+
+  // Round r writes the second register of four pairs and moves it into the first, the moves after the
+  // writes or each right behind its write
+  virtual function void build(grt_tb_env env);
+    bit fp;
+    int first;
+    for (int r = 0; r < rounds; r++) begin
+      fp = r % 2 == 1;
+      first = fp ? 0 : 1;
+      round_domain.push_back(int'(fp));
+      share_pairs(fp);
+      wait_for_queues();
+      begin_block(RetireWidth);
+      if (r % 4 < 2) begin
+        for (int p = 0; p < 4; p++) void'(write(fp, first + 2 * p + 1, first + 2 * p + 1));
+        for (int p = 0; p < 4; p++) void'(copy(fp, first + 2 * p, first + 2 * p + 1));
+      end else begin
+        for (int p = 0; p < 4; p++) begin
+          void'(write(fp, first + 2 * p + 1, first + 2 * p + 1));
+          void'(copy(fp, first + 2 * p, first + 2 * p + 1));
+        end
+      end
+      filler(24);
+    end
+    filler(40);
+  endfunction
+
+  virtual function void conclude();
+    require("integer groups at the bound", checked[0], rounds / 2);
+    require("FP groups at the bound", checked[1], rounds / 2);
+  endfunction
+endclass
+
+// The same kind of group retires in the cycle of a checkpoint restore or of a flush
+class grt_tb_dir_elim_table_recover extends grt_tb_table_round;
+  grt_tb_inst trigger[$];
+  int recovered[2];
+
+  virtual function void configure(grt_tb_knobs knobs);
+    super.configure(knobs);
+    rounds = 6;
+    knobs.cycles = 1500;
+    knobs.progress_interval = 300;
+    knobs.min_redirects = rounds / 2;
+    knobs.min_flushes = rounds / 2;
+  endfunction
+
+  // Seven integer entries free four entries and take four, the eighth redirects or raises the flush.
+  // A flush takes at most seven retirements with it, so mv x8,x31 both frees and takes.
+  virtual function void build(grt_tb_env env);
+    grt_tb_inst inst;
+    for (int r = 0; r < rounds; r++) begin
+      round_domain.push_back(0);
+      share_pairs(1'b0);
+      wait_for_queues();
+      begin_block(RetireWidth - 1);
+      for (int p = 0; p < 3; p++) void'(write(1'b0, 2 * p + 2, 2 * p + 2));
+      for (int p = 0; p < 3; p++) void'(copy(1'b0, 2 * p + 1, 2 * p + 2));
+      void'(copy(1'b0, 8, 31));
+      if (r % 2 == 0) begin
+        trigger.push_back(branch(0, 0, 1'b1, 100000));
+        void'(wrong(mv(9, 2)));
+        void'(wrong(mv(10, 31)));
+      end else begin
+        inst = addi(12, 12);
+        inst.force_exception = 1'b1;
+        trigger.push_back(inst);
+      end
+      filler(24);
+    end
+    filler(40);
+  endfunction
+
+  // Wait for the trigger behind the block, the branch running with its checkpoint or the excepting entry completed
+  virtual function bit ready_to_fire();
+    grt_tb_uop uop;
+    if (!super.ready_to_fire() || env.dispatch.rob.size() <= block_size[block]) return 1'b0;
+    uop = env.dispatch.rob[block_size[block]];
+    if (uop.inst != trigger[block]) return 1'b0;
+    if (block % 2 == 1) return uop.completed;
+    uop = running(trigger[block]);
+    if (uop != null && !uop.renamed.checkpoint_valid) fail($sformatf("%s got no checkpoint", uop.describe()));
+    return uop != null;
+  endfunction
+
+  virtual function void fire();
+    if (block % 2 == 0) begin
+      super.fire();
+      void'(release_branch(running(trigger[block])));
+    end else begin
+      super.fire();
+      force_retire(RetireWidth);
+    end
+  endfunction
+
+  virtual function void check_block(int index);
+    super.check_block(index);
+    if (index % 2 == 0 && !redirected) fail($sformatf("round %0d: no restore with the group", index));
+    if (index % 2 == 1 && !flushed) fail($sformatf("round %0d: no flush with the group", index));
+    if (env.dispatch.retiring.size() != RetireWidth - 1)
+      fail($sformatf("round %0d: %0d retirements, expected %0d", index, env.dispatch.retiring.size(), RetireWidth - 1));
+    recovered[index % 2]++;
+  endfunction
+
+  virtual function void conclude();
+    require("groups retired in the cycle of a checkpoint restore", recovered[0], rounds / 2);
+    require("groups retired in the cycle of a flush", recovered[1], rounds / 2);
+  endfunction
+endclass

@@ -27,6 +27,10 @@ function automatic grt_tb_test grt_tb_directed_test(string name);
   grt_tb_dir_walk_nested walk_nested;
   grt_tb_dir_walk_checkpoint walk_checkpoint;
   grt_tb_dir_walk_flush walk_flush;
+  grt_tb_dir_elim_move_release elim_move_release;
+  grt_tb_dir_elim_double_move elim_double_move;
+  grt_tb_dir_elim_table_full elim_table_full;
+  grt_tb_dir_elim_table_recover elim_table_recover;
   case (name)
     "dir_chain6": begin
       chain6 = new();
@@ -131,6 +135,22 @@ function automatic grt_tb_test grt_tb_directed_test(string name);
     "dir_walk_flush": begin
       walk_flush = new();
       return walk_flush;
+    end
+    "dir_elim_move_release": begin
+      elim_move_release = new();
+      return elim_move_release;
+    end
+    "dir_elim_double_move": begin
+      elim_double_move = new();
+      return elim_double_move;
+    end
+    "dir_elim_table_full": begin
+      elim_table_full = new();
+      return elim_table_full;
+    end
+    "dir_elim_table_recover": begin
+      elim_table_recover = new();
+      return elim_table_recover;
     end
     default: return null;
   endcase
