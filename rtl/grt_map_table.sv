@@ -32,8 +32,11 @@ module grt_map_table
 );
 
   localparam int unsigned IndexBits = $clog2(ArchRegs);
-  localparam int unsigned SpeculativeWritePorts = DecodeWidth + WalkWidth;
+  localparam int unsigned WritePorts = (WalkWidth > DecodeWidth) ? WalkWidth : DecodeWidth;
+  localparam int unsigned NumRecords = DecodeWidth - 1;
   localparam int unsigned StoreBits = $bits(store_tag_t);
+
+  typedef logic [IndexBits-1:0] store_index_t;
 
   // Speculative write with a stored tag
   typedef struct packed {
@@ -42,41 +45,54 @@ module grt_map_table
     store_tag_t tag;
   } store_write_t;
 
+  // Old tag of a slot after a checkpointed branch
+  typedef struct packed {
+    logic         valid;
+    store_index_t index;
+    store_tag_t   tag;
+  } old_record_t;
+
   // Check the storage width
   if (StoreBits > TagBits) begin : g_store_check
     $error("grt_map_table: StoreBits wider than TagBits");
   end
 
   // Map storage
-  store_tag_t   [    ArchRegs-1:FirstIndex]                          speculative_map_q;
-  store_tag_t   [    ArchRegs-1:FirstIndex]                          speculative_map_d;
-  logic         [    ArchRegs-1:FirstIndex]                          speculative_enable;
-  store_tag_t   [    ArchRegs-1:FirstIndex]                          committed_map_q;
-  store_tag_t   [    ArchRegs-1:FirstIndex]                          committed_map_d;
-  logic         [    ArchRegs-1:FirstIndex]                          committed_enable;
-  store_tag_t   [       NumCheckpoints-1:0][  ArchRegs-1:FirstIndex] checkpoint_map_q;
-  store_tag_t   [       NumCheckpoints-1:0][  ArchRegs-1:FirstIndex] checkpoint_map_d;
-  logic         [       NumCheckpoints-1:0]                          checkpoint_enable;
+  store_tag_t   [ArchRegs-1:FirstIndex]                          speculative_map_q;
+  store_tag_t   [ArchRegs-1:FirstIndex]                          speculative_map_d;
+  logic         [ArchRegs-1:FirstIndex]                          speculative_enable;
+  store_tag_t   [ArchRegs-1:FirstIndex]                          port_map;
+  store_tag_t   [ArchRegs-1:FirstIndex]                          committed_map_q;
+  store_tag_t   [ArchRegs-1:FirstIndex]                          committed_map_d;
+  logic         [ArchRegs-1:FirstIndex]                          committed_enable;
+
+  // Checkpoint storage
+  store_tag_t   [   NumCheckpoints-1:0][  ArchRegs-1:FirstIndex] checkpoint_map_q;
+  old_record_t  [   NumCheckpoints-1:0][         NumRecords-1:0] checkpoint_record_q;
+  old_record_t  [   NumCheckpoints-1:0][         NumRecords-1:0] checkpoint_record_d;
+  logic         [   NumCheckpoints-1:0]                          checkpoint_enable;
 
   // S1 reads
-  store_tag_t   [             ArchRegs-1:0]                          speculative_view;
-  store_tag_t   [         MapReadPorts-1:0]                          source_read_s1;
-  store_tag_t   [          DecodeWidth-1:0]                          old_read_s1;
-  store_tag_t   [         MapReadPorts-1:0]                          source_tag_q;
-  store_tag_t   [          DecodeWidth-1:0]                          old_tag_q;
-  store_tag_t   [          DecodeWidth-1:0]                          departed_tag_q;
+  store_tag_t   [         ArchRegs-1:0]                          speculative_view;
+  store_tag_t   [     MapReadPorts-1:0]                          source_read_s1;
+  store_tag_t   [      DecodeWidth-1:0]                          old_read_s1;
+  store_tag_t   [     MapReadPorts-1:0]                          source_tag_q;
+  store_tag_t   [      DecodeWidth-1:0]                          old_tag_q;
+  store_tag_t   [      DecodeWidth-1:0]                          departed_tag_q;
 
-  // S2 writes
-  logic         [          DecodeWidth-1:0]                          slot_dest_s2;
-  store_write_t [SpeculativeWritePorts-1:0]                          speculative_write;
-  logic         [  CheckpointsPerGroup-1:0][        DecodeWidth-1:0] checkpoint_slots_s2;
-  store_tag_t   [  CheckpointsPerGroup-1:0][  ArchRegs-1:FirstIndex] checkpoint_value_s2;
-  logic         [       NumCheckpoints-1:0][CheckpointsPerGroup-1:0] checkpoint_port_s2;
+  // S2 and recovery writes
+  logic         [      DecodeWidth-1:0]                          slot_dest_s2;
+  store_write_t [       WritePorts-1:0]                          rename_write_s2;
+  store_write_t [       WritePorts-1:0]                          walk_write_wk;
+  store_write_t [       WritePorts-1:0]                          speculative_write;
+  old_record_t  [       NumRecords-1:0]                          record_s2;
+  old_record_t  [       NumRecords-1:0]                          restore_record_ex;
+  logic         [   NumCheckpoints-1:0][CheckpointsPerGroup-1:0] checkpoint_port_s2;
 
   // Collect unused steering and walk fields
-  logic                                                              unused_steer;
-  logic                                                              unused_walk;
-  logic                                                              unused_retire;
+  logic                                                          unused_steer;
+  logic                                                          unused_walk;
+  logic                                                          unused_retire;
 
   assign unused_steer = ^{steer_map_lookup_s1, steer_map_slot_s1, rename_map_lookup_s2,
                           rename_map_slot_s2};
@@ -151,35 +167,59 @@ module grt_map_table
     end
   end
 
-  // Build speculative write ports
-  // A later port wins. Walk entries follow the rename ports, youngest first, so the oldest
-  // walked writer of a register sets it. Walk and rename writes never share a cycle.
+  // Build rename and walk writes
+  // Walk entries come youngest first, so the oldest walked writer of a register sits on the
+  // later port.
   always_comb begin
+    rename_write_s2 = '0;
+    walk_write_wk   = '0;
     for (int unsigned i = 0; i < DecodeWidth; i++) begin
-      speculative_write[i].valid = rename_map_commit_s2 && slot_dest_s2[i]
-                                   && rename_map_slot_s2[i].map_write;
-      speculative_write[i].index = rename_map_slot_s2[i].dest_index;
-      speculative_write[i].tag = rename_map_dest_tag_s2[i];
+      rename_write_s2[i].valid = rename_map_commit_s2 && slot_dest_s2[i]
+                                 && rename_map_slot_s2[i].map_write;
+      rename_write_s2[i].index = rename_map_slot_s2[i].dest_index;
+      rename_write_s2[i].tag = rename_map_dest_tag_s2[i];
     end
     for (int unsigned e = 0; e < WalkWidth; e++) begin
-      speculative_write[DecodeWidth+e].valid = recover_map_walk_wk[e].valid
-                                               && recover_map_walk_wk[e].dest.valid
-                                               && (recover_map_walk_wk[e].dest.domain == Domain);
-      speculative_write[DecodeWidth+e].index = recover_map_walk_wk[e].dest.index;
-      speculative_write[DecodeWidth+e].tag = recover_map_walk_wk[e].dest.old_tag[StoreBits-1:0];
+      walk_write_wk[e].valid = recover_map_walk_wk[e].valid && recover_map_walk_wk[e].dest.valid
+                               && (recover_map_walk_wk[e].dest.domain == Domain);
+      walk_write_wk[e].index = recover_map_walk_wk[e].dest.index;
+      walk_write_wk[e].tag = recover_map_walk_wk[e].dest.old_tag[StoreBits-1:0];
+    end
+  end
+
+  // Read the records of the restored checkpoint
+  assign restore_record_ex = checkpoint_record_q[recover_map_restore_ex.checkpoint];
+
+  // Share the write ports
+  // Rename slots and walk entries never write in the same cycle, and grt_recover drops the
+  // walk beat of a restore cycle, so a restore takes the ports for its records.
+  always_comb begin
+    for (int unsigned p = 0; p < WritePorts; p++) begin
+      if (recover_map_restore_ex.valid) begin
+        speculative_write[p] = '0;
+        if (p < NumRecords) begin
+          speculative_write[p].valid = restore_record_ex[p].valid;
+          speculative_write[p].index = grt_reg_t'(restore_record_ex[p].index);
+          speculative_write[p].tag   = restore_record_ex[p].tag;
+        end
+      end else if (walk_write_wk[p].valid) begin
+        speculative_write[p] = walk_write_wk[p];
+      end else begin
+        speculative_write[p] = rename_write_s2[p];
+      end
     end
   end
 
   // Select the next speculative map
   for (genvar r = FirstIndex; r < ArchRegs; r++) begin : g_speculative
-    logic       [SpeculativeWritePorts-1:0] write_hit;
-    logic       [SpeculativeWritePorts-1:0] write_select;
-    logic                                   write_later;
-    store_tag_t                             write_tag;
+    logic       [WritePorts-1:0] write_hit;
+    logic       [WritePorts-1:0] write_select;
+    logic                        write_later;
+    store_tag_t                  write_tag;
 
     // Match write ports
     always_comb begin
-      for (int unsigned w = 0; w < SpeculativeWritePorts; w++) begin
+      for (int unsigned w = 0; w < WritePorts; w++) begin
         write_hit[w] = speculative_write[w].valid && (speculative_write[w].index == grt_reg_t'(r));
       end
     end
@@ -188,22 +228,25 @@ module grt_map_table
     always_comb begin
       write_later = 1'b0;
       write_tag   = '0;
-      for (int w = SpeculativeWritePorts - 1; w >= 0; w--) begin
+      for (int w = WritePorts - 1; w >= 0; w--) begin
         write_select[w] = write_hit[w] && !write_later;
         write_later     = write_later || write_hit[w];
         write_tag       = write_tag | ({StoreBits{write_select[w]}} & speculative_write[w].tag);
       end
     end
 
+    assign port_map[r] = write_later ? write_tag : speculative_map_q[r];
+
     // Order the flush copy, restore and writes
+    // The records of a restore overwrite its copy, and a flush copy overrides both.
     always_comb begin
       speculative_enable[r] = recover_map_flush_r2 || recover_map_restore_ex.valid || write_later;
       if (recover_map_flush_r2) begin
         speculative_map_d[r] = committed_map_q[r];
-      end else if (recover_map_restore_ex.valid) begin
+      end else if (recover_map_restore_ex.valid && !write_later) begin
         speculative_map_d[r] = checkpoint_map_q[recover_map_restore_ex.checkpoint][r];
       end else begin
-        speculative_map_d[r] = write_tag;
+        speculative_map_d[r] = port_map[r];
       end
     end
   end
@@ -223,68 +266,47 @@ module grt_map_table
     end
   end
 
-  // Mask slots up to each checkpoint
+  // Record the old tag of every slot
+  // Record p holds slot DecodeWidth-1-p, so that the oldest slot of a register sits on the
+  // later port and wins on a restore.
   always_comb begin
-    for (int unsigned a = 0; a < CheckpointsPerGroup; a++) begin
-      for (int unsigned i = 0; i < DecodeWidth; i++) begin
-        checkpoint_slots_s2[a][i] = slot_dest_s2[i]
-                                    && (grt_slot_t'(i) <= recover_map_checkpoint_s2[a].slot);
-      end
+    for (int unsigned p = 0; p < NumRecords; p++) begin
+      record_s2[p].valid = slot_dest_s2[DecodeWidth-1-p];
+      record_s2[p].index = rename_map_slot_s2[DecodeWidth-1-p].dest_index[IndexBits-1:0];
+      record_s2[p].tag   = map_rename_old_tag_s2[DecodeWidth-1-p];
     end
   end
 
-  // Build the map after each checkpoint slot
-  for (genvar a = 0; a < CheckpointsPerGroup; a++) begin : g_checkpoint_port
-    for (genvar r = FirstIndex; r < ArchRegs; r++) begin : g_entry
-      logic       [DecodeWidth-1:0] slot_hit;
-      logic       [DecodeWidth-1:0] slot_select;
-      logic                         slot_later;
-      store_tag_t                   slot_tag;
-
-      // Match slots
-      always_comb begin
-        for (int unsigned i = 0; i < DecodeWidth; i++) begin
-          slot_hit[i] = checkpoint_slots_s2[a][i]
-                        && (rename_map_slot_s2[i].dest_index == grt_reg_t'(r));
-        end
-      end
-
-      // Keep the youngest matching slot
-      always_comb begin
-        slot_later = 1'b0;
-        slot_tag   = '0;
-        for (int i = DecodeWidth - 1; i >= 0; i--) begin
-          slot_select[i] = slot_hit[i] && !slot_later;
-          slot_later     = slot_later || slot_hit[i];
-          slot_tag       = slot_tag | ({StoreBits{slot_select[i]}} & rename_map_dest_tag_s2[i]);
-        end
-      end
-
-      assign checkpoint_value_s2[a][r] = slot_later ? slot_tag : speculative_map_q[r];
-    end
-  end
-
-  // Route write ports to checkpoints
-  // Ports of one group name distinct checkpoints, so the select is one-hot.
+  // Route checkpoint writes
+  // Ports of one group name distinct checkpoints. Each checkpoint keeps the records of the
+  // slots after its own branch.
   always_comb begin
     for (int unsigned c = 0; c < NumCheckpoints; c++) begin
-      checkpoint_map_d[c] = '0;
       for (int unsigned a = 0; a < CheckpointsPerGroup; a++) begin
         checkpoint_port_s2[c][a] = rename_map_commit_s2 && recover_map_checkpoint_s2[a].valid
                                    && (recover_map_checkpoint_s2[a].checkpoint
                                        == grt_checkpoint_t'(c));
-        checkpoint_map_d[c] = checkpoint_map_d[c] |
-            ({($bits(checkpoint_map_d[c])) {checkpoint_port_s2[c][a]}} & checkpoint_value_s2[a]);
       end
       checkpoint_enable[c] = |checkpoint_port_s2[c];
+      for (int unsigned p = 0; p < NumRecords; p++) begin
+        checkpoint_record_d[c][p]       = record_s2[p];
+        checkpoint_record_d[c][p].valid = 1'b0;
+        for (int unsigned a = 0; a < CheckpointsPerGroup; a++) begin
+          checkpoint_record_d[c][p].valid |= checkpoint_port_s2[c][a] && record_s2[p].valid
+              && (grt_slot_t'(DecodeWidth - 1 - p) > recover_map_checkpoint_s2[a].slot);
+        end
+      end
     end
   end
 
   // Store the checkpoints
+  // Every checkpoint of a group stores the map after the whole group. The storage is not reset,
+  // because a restore only ever names a checkpoint written since reset.
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NumCheckpoints; c++) begin
       if (checkpoint_enable[c]) begin
-        checkpoint_map_q[c] <= checkpoint_map_d[c];
+        checkpoint_map_q[c]    <= port_map;
+        checkpoint_record_q[c] <= checkpoint_record_d[c];
       end
     end
   end

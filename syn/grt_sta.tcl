@@ -66,7 +66,7 @@ set s2_end {rename_dispatch_uop_s3 rename_slot_valid_s3_q rename_dispatch_valid_
   speculative_map_q checkpoint_map_q map_busy_departed_tag_s2 departed_ready_s2 tag_ready_s2
   checkpoint_head_q checkpoint_tail_q u_grt_free.head_q u_grt_free.free_status_count
   u_grt_free.window_q u_grt_mvelim.queue_q u_grt_mvelim.tail_q u_grt_mvelim.count_q
-  checkpoint_valid_q age_first_q}
+  checkpoint_valid_q age_first_q checkpoint_record_q}
 
 # Retirement and recovery registers
 set retire_start {u_grt_retire.entry_r1 u_grt_retire.entry_valid_r1 u_grt_retire.release_mask_r2

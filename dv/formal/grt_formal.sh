@@ -29,8 +29,8 @@ case ${check%_deep} in
     catch='a_alloc_' ;;
   map_recovery)
     file=rtl/grt_map_table.sv
-    old='assign checkpoint_value_s2[a][r] = slot_later ? slot_tag : speculative_map_q[r];'
-    new='assign checkpoint_value_s2[a][r] = speculative_map_q[r];'
+    old='end else if (recover_map_restore_ex.valid && !write_later) begin'
+    new='end else if (recover_map_restore_ex.valid) begin'
     catch='a_recovered_map|a_committed_map' ;;
   walk_reach|walk_late)
     [ "$mode" = bug ] && { echo "$check has no deliberate test bug"; exit 2; }

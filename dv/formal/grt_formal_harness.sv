@@ -24,6 +24,8 @@ module grt_formal_harness
   localparam int unsigned QueueBits = $clog2(ElimQueueDepth);
   localparam int unsigned NumRows = NumTags / NumBanks;
   localparam int unsigned BankBits = $clog2(NumBanks);
+  localparam int unsigned NumRecords = DecodeWidth - 1;
+  localparam int unsigned RecordBits = 1 + IndexBits + TagBits;
 
   // Ports of the unit
   logic                                                    decode_rename_valid_s1;
@@ -645,6 +647,8 @@ module grt_formal_harness
     logic [NumCheckpoints-1:0][PositionBits:0] checkpoint_head;
     logic [NumCheckpoints-1:0][QueueBits:0] checkpoint_tail;
     grt_tag_t [NumCheckpoints-1:0][ArchRegs-1:FirstIndex] checkpoint_map;
+    grt_tag_t [NumCheckpoints-1:0][ArchRegs-1:FirstIndex] stored_map;
+    logic [NumCheckpoints-1:0][NumRecords-1:0][RecordBits-1:0] stored_record;
     logic [RetireWidth-1:0] release_mask;
     logic [NumTags-1:0] pushed;
 
@@ -657,11 +661,30 @@ module grt_formal_harness
     assign release_mask = u_grt_rename.u_grt_retire.release_mask_r2[d];
 
     if (d == GRT_DOMAIN_INT) begin : g_int
-      assign checkpoint_map =
+      assign stored_map =
           u_grt_rename.g_domain[d].g_int.u_grt_imap.u_grt_map_table.checkpoint_map_q;
+      assign stored_record =
+          u_grt_rename.g_domain[d].g_int.u_grt_imap.u_grt_map_table.checkpoint_record_q;
     end else begin : g_fp
-      assign checkpoint_map =
-          u_grt_rename.g_domain[d].g_fp.u_grt_fmap.u_grt_map_table.checkpoint_map_q;
+      assign stored_map = u_grt_rename.g_domain[d].g_fp.u_grt_fmap.u_grt_map_table.checkpoint_map_q;
+      assign stored_record =
+          u_grt_rename.g_domain[d].g_fp.u_grt_fmap.u_grt_map_table.checkpoint_record_q;
+    end
+
+    // Apply each checkpoint's old tags to its group map, the oldest slot last
+    always_comb begin
+      for (int unsigned c = 0; c < NumCheckpoints; c++) begin
+        checkpoint_map[c] = stored_map[c];
+        for (int unsigned p = 0; p < NumRecords; p++) begin
+          logic [RecordBits-1:0] record;
+          record = stored_record[c][p];
+          for (int unsigned r = FirstIndex; r < ArchRegs; r++) begin
+            if (record[RecordBits-1] && record[TagBits+:IndexBits] == IndexBits'(r)) begin
+              checkpoint_map[c][r] = record[TagBits-1:0];
+            end
+          end
+        end
+      end
     end
 
     always_comb begin

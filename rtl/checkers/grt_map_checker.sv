@@ -13,6 +13,7 @@ module grt_map_checker
     input logic rename_map_load_s1,
     input grt_lookup_t [MapReadPorts-1:0] rename_map_lookup_s2,
     input grt_steer_slot_t [DecodeWidth-1:0] rename_map_slot_s2,
+    input logic [DecodeWidth-1:0][StoreBits-1:0] rename_map_dest_tag_s2,
     input logic rename_map_commit_s2,
     input grt_checkpoint_write_t [CheckpointsPerGroup-1:0] recover_map_checkpoint_s2,
     input grt_checkpoint_ref_t recover_map_restore_ex,
@@ -42,14 +43,58 @@ module grt_map_checker
     end
   end
 
-  // Checkpoint named by the restore
-  store_tag_t [ArchRegs-1:FirstIndex] restore_map;
+  // Map after each checkpoint's slot
+  // Slots up to the branch are applied in order, so a later slot overwrites an earlier one.
+  store_tag_t [CheckpointsPerGroup-1:0][ArchRegs-1:FirstIndex] branch_map;
 
-  assign restore_map = checkpoint_map_q[recover_map_restore_ex.checkpoint];
+  always_comb begin
+    for (int unsigned a = 0; a < CheckpointsPerGroup; a++) begin
+      branch_map[a] = speculative_map_q;
+      for (int unsigned i = 0; i < DecodeWidth; i++) begin
+        if (slot_dest_s2[i] && (grt_slot_t'(i) <= recover_map_checkpoint_s2[a].slot)) begin
+          for (int r = FirstIndex; r < ArchRegs; r++) begin
+            if (rename_map_slot_s2[i].dest_index == grt_reg_t'(r)) begin
+              branch_map[a][r] = rename_map_dest_tag_s2[i];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Keep a full shadow map per checkpoint
+  store_tag_t [   NumCheckpoints-1:0][ArchRegs-1:FirstIndex] shadow_map_q;
+  logic       [   NumCheckpoints-1:0]                        shadow_valid_q;
+  store_tag_t [ArchRegs-1:FirstIndex]                        restore_map;
+
+  // Mark written checkpoints
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < CheckpointsPerGroup; a++) begin
+        if (rename_map_commit_s2 && recover_map_checkpoint_s2[a].valid) begin
+          shadow_valid_q[recover_map_checkpoint_s2[a].checkpoint] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Store the map after each branch
+  always_ff @(posedge clk_i) begin
+    for (int unsigned a = 0; a < CheckpointsPerGroup; a++) begin
+      if (rename_map_commit_s2 && recover_map_checkpoint_s2[a].valid) begin
+        shadow_map_q[recover_map_checkpoint_s2[a].checkpoint] <= branch_map[a];
+      end
+    end
+  end
+
+  assign restore_map = shadow_map_q[recover_map_restore_ex.checkpoint];
 
   // Expected map after a walk beat
   // Entries are applied youngest first, so each later entry overwrites an earlier one.
   logic       [        WalkWidth-1:0] walk_entry;
+  logic       [        WalkWidth-1:0] walk_valid;
   logic                               walk_any;
   store_tag_t [ArchRegs-1:FirstIndex] walk_map;
 
@@ -57,6 +102,7 @@ module grt_map_checker
     walk_any = 1'b0;
     walk_map = speculative_map_q;
     for (int unsigned e = 0; e < WalkWidth; e++) begin
+      walk_valid[e] = recover_map_walk_wk[e].valid;
       walk_entry[e] = recover_map_walk_wk[e].valid && recover_map_walk_wk[e].dest.valid
                       && (recover_map_walk_wk[e].dest.domain == Domain);
       if (walk_entry[e]) begin
@@ -74,14 +120,12 @@ module grt_map_checker
   logic      [DecodeWidth-1:0] dest_younger;
   logic      [DecodeWidth-1:0] old_hit;
   grt_slot_t [DecodeWidth-1:0] old_slot;
-  logic      [DecodeWidth-1:0] later_dest;
 
   always_comb begin
     for (int unsigned i = 0; i < DecodeWidth; i++) begin
       dest_younger[i] = 1'b0;
       old_hit[i]      = 1'b0;
       old_slot[i]     = '0;
-      later_dest[i]   = 1'b0;
       for (int unsigned j = 0; j < DecodeWidth; j++) begin
         if (slot_dest_s2[j] && (rename_map_slot_s2[j].dest_index
                                 == rename_map_slot_s2[i].dest_index)) begin
@@ -91,9 +135,6 @@ module grt_map_checker
             old_hit[i]  = 1'b1;
             old_slot[i] = grt_slot_t'(j);
           end
-        end
-        if (j > i) begin
-          later_dest[i] = later_dest[i] || slot_dest_s2[j];
         end
       end
     end
@@ -164,12 +205,22 @@ module grt_map_checker
       committed_map_q
   ));
 
+  // Restore the map after the branch's slot exactly
+  a_restore_written :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    recover_map_restore_ex.valid |-> shadow_valid_q[recover_map_restore_ex.checkpoint]);
+
   a_restore_copy :
   assert property (@(posedge clk_i) disable iff (reset_active)
     recover_map_restore_ex.valid && !recover_map_flush_r2
     |=> speculative_map_q == $past(
       restore_map
   ));
+
+  // A restore takes the walk ports for its records
+  a_restore_no_walk :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    recover_map_restore_ex.valid |-> walk_valid == '0);
 
   // Map reads of S1
   for (genvar p = 0; p < MapReadPorts; p++) begin : g_read
@@ -236,12 +287,10 @@ module grt_map_checker
         |-> recover_map_checkpoint_s2[a].checkpoint != recover_map_checkpoint_s2[b].checkpoint);
     end
 
-    // Compare with the written map
-    // A checkpoint taken after the last writer of the group must equal the new map.
-    a_checkpoint_last :
+    // Store the map after the whole group
+    a_checkpoint_group :
     assert property (@(posedge clk_i) disable iff (reset_active)
       rename_map_commit_s2 && recover_map_checkpoint_s2[a].valid
-      && !later_dest[recover_map_checkpoint_s2[a].slot]
       |=> checkpoint_map_q[$past(
         recover_map_checkpoint_s2[a].checkpoint
     )] == speculative_map_q);
@@ -292,6 +341,7 @@ bind grt_map_table grt_map_checker #(
     .rename_map_load_s1       (rename_map_load_s1),
     .rename_map_lookup_s2     (rename_map_lookup_s2),
     .rename_map_slot_s2       (rename_map_slot_s2),
+    .rename_map_dest_tag_s2   (rename_map_dest_tag_s2),
     .rename_map_commit_s2     (rename_map_commit_s2),
     .recover_map_checkpoint_s2(recover_map_checkpoint_s2),
     .recover_map_restore_ex   (recover_map_restore_ex),
