@@ -23,7 +23,8 @@ TB_TESTS := random_int random_mix random_fp random_reset perf_int perf_redirect 
   dir_checkpoint_reuse dir_branch_dense dir_split_payload \
   random_moves random_walk perf_walk dir_elim_saturate dir_elim_queue_full dir_move_forms \
   dir_elim_consumer dir_shared_root dir_elim_retire_release dir_walk_full dir_walk_nested \
-  dir_walk_checkpoint dir_walk_flush dir_walk_empty random_nested
+  dir_walk_checkpoint dir_walk_flush dir_walk_empty random_nested dir_restore_repeat dir_restore_walk \
+  dir_split_checkpoint
 # Tests of the vector build, every scalar test and the vector-heavy stream
 TBV_TESTS := $(TB_TESTS) random_vector
 FREE_TESTS := random dry reset recover

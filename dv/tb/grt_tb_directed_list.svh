@@ -27,6 +27,9 @@ function automatic grt_tb_test grt_tb_directed_test(string name);
   grt_tb_dir_walk_nested walk_nested;
   grt_tb_dir_walk_checkpoint walk_checkpoint;
   grt_tb_dir_walk_flush walk_flush;
+  grt_tb_dir_restore_repeat restore_repeat;
+  grt_tb_dir_restore_walk restore_walk;
+  grt_tb_dir_split_checkpoint split_checkpoint;
   case (name)
     "dir_chain6": begin
       chain6 = new();
@@ -131,6 +134,18 @@ function automatic grt_tb_test grt_tb_directed_test(string name);
     "dir_walk_flush": begin
       walk_flush = new();
       return walk_flush;
+    end
+    "dir_restore_repeat": begin
+      restore_repeat = new();
+      return restore_repeat;
+    end
+    "dir_restore_walk": begin
+      restore_walk = new();
+      return restore_walk;
+    end
+    "dir_split_checkpoint": begin
+      split_checkpoint = new();
+      return split_checkpoint;
     end
     default: return null;
   endcase

@@ -961,3 +961,396 @@ class grt_tb_dir_split_payload extends grt_tb_directed;
   endfunction
 endclass
 
+
+// Restores of a checkpoint in slot 1 whose later slots write one register twice
+class grt_tb_dir_restore_repeat extends grt_tb_resume;
+  int rounds = 18;
+  grt_tb_inst writers[$];
+  grt_tb_inst branches[$];
+  grt_tb_inst readers[$];
+  grt_tb_inst wrong_entries[$];
+  grt_tb_uop writer_uop;
+  int round;
+  bit loaded;
+  int wait_cycles;
+  int fired_cycle = -1;
+  int slot1_checkpoints;
+  int restored_checks;
+
+  virtual function void configure(grt_tb_knobs knobs);
+    super.configure(knobs);
+    knobs.cycles = 1500;
+    knobs.progress_interval = 250;
+    knobs.min_redirects = rounds;
+  endfunction
+
+  // Domain of register 5 in a round: integer, FP, or integer with FP writes after the branch
+  function bit fp_round(int r);
+    return r % 3 == 1;
+  endfunction
+
+  // Round: a writer of register 5, the branch in slot 1, and wrong-path slots 2 to 5 that write
+  // register 5 in slots 2 and 4. The correct path resumes in slot 0 after the branch, so every
+  // round is two whole groups long.
+  virtual function void build(grt_tb_env env);
+    for (int r = 0; r < rounds; r++) begin
+      writers.push_back(write(fp_round(r), 5, 1));
+      branches.push_back(branch(1, 2, 1'b1, 100000));
+      readers.push_back(add(7, 5, 6));
+      readers.push_back(fadd(7, 5, 6));
+      void'(add(8, 6, 5));
+      void'(fadd(8, 6, 5));
+      void'(write(fp_round(r), 9, 5));
+      void'(addi(10, 6));
+      for (int i = 0; i < DecodeWidth; i++) void'(addi(1 + i, 1 + (i + 1) % 6));
+      if (r % 3 == 2) begin
+        wrong_entries.push_back(wrong(addi(5, 6)));
+        wrong_entries.push_back(wrong(fadd(5, 6, 6)));
+        wrong_entries.push_back(wrong(addi(5, 5)));
+        wrong_entries.push_back(wrong(fadd(5, 5, 6)));
+      end else begin
+        wrong_entries.push_back(wrong(write(fp_round(r), 5, 6)));
+        wrong_entries.push_back(wrong(write(fp_round(r), 6, 5)));
+        wrong_entries.push_back(wrong(write(fp_round(r), 5, 6)));
+        wrong_entries.push_back(wrong(write(fp_round(r), 6, 6)));
+      end
+    end
+    env.stream.wrong_script.delete();
+  endfunction
+
+  // Load the round's wrong path, and fire the branch after one to seven cycles
+  virtual function void stimulate();
+    grt_tb_uop uop;
+    if (round < rounds && !loaded && !env.decoder.wrong_path) begin
+      env.stream.wrong_script.delete();
+      for (int i = 0; i < 4; i++) env.stream.wrong_script.push_back(wrong_entries[4 * round + i]);
+      loaded = 1'b1;
+    end
+    if (round >= rounds || fired_cycle >= 0) return;
+    uop = running(branches[round]);
+    if (uop == null) return;
+    if (!uop.renamed.checkpoint_valid) fail($sformatf("%s got no checkpoint", uop.describe()));
+    wait_cycles++;
+    if (wait_cycles < 1 + 2 * (round % 4)) return;
+    void'(release_branch(uop));
+    fired_cycle = env.cycle;
+    wait_cycles = 0;
+    round++;
+    loaded = 1'b0;
+  endfunction
+
+  virtual function void review(int previous);
+    grt_tb_uop uop;
+    grt_domain_e domain;
+    if (previous == fired_cycle) begin
+      if (!redirected) fail("the branch did not redirect");
+      recovery_cycle = previous;
+      expect_take = previous + 1;
+      resume_pos = branches[round - 1].pos + 1;
+      note_squashed();
+      fired_cycle = -1;
+    end
+    check_resume(previous);
+
+    // Check the branch group and the restored register
+    foreach (stage3_seen[i]) begin
+      uop = stage3_seen[i];
+      if (round < rounds && uop.inst == writers[round]) writer_uop = uop;
+      if (round < rounds && uop.inst == branches[round]) begin
+        if (uop.slot != 1 || !uop.renamed.checkpoint_valid)
+          fail($sformatf("%s in slot %0d, checkpoint %b", uop.describe(), uop.slot,
+                         uop.renamed.checkpoint_valid));
+        slot1_checkpoints++;
+      end
+      if (round == 0 || writer_uop == null) continue;
+      if (uop.inst != readers[2 * round - 2] && uop.inst != readers[2 * round - 1]) continue;
+      domain = fp_round(round - 1) ? GRT_DOMAIN_FP : GRT_DOMAIN_INT;
+      for (int k = 0; k < NumSources; k++)
+        if (grt_tb_renamed(uop.inst.decode.src[k]) && uop.inst.decode.src[k].domain == domain &&
+            uop.inst.decode.src[k].index == 5) begin
+          if (uop.renamed.src[k].tag != writer_uop.renamed.dest.tag)
+            fail($sformatf("%s: register 5 restored to tag %0d, expected tag %0d of %s", uop.describe(),
+                           uop.renamed.src[k].tag, writer_uop.renamed.dest.tag, writer_uop.describe()));
+          restored_checks++;
+        end
+    end
+  endfunction
+
+  virtual function void conclude();
+    require("branches with a checkpoint in slot 1", slot1_checkpoints, rounds);
+    require("groups taken one cycle after a redirect", resumed, rounds);
+    require("restored register 5 read by the first correct-path group", restored_checks, rounds);
+    require("resumed sources the wrong path had overwritten", restored_sources, 2 * rounds);
+  endfunction
+endclass
+
+// Restores of a checkpoint held by the first part of a split FMA group
+class grt_tb_dir_split_checkpoint extends grt_tb_resume;
+  int rounds = 16;
+  grt_tb_inst writers[$];
+  grt_tb_inst branches[$];
+  grt_tb_inst readers[$];
+  grt_tb_inst wrong_entries[$];
+  grt_tb_uop writer_uop;
+  int round;
+  bit loaded;
+  int wait_cycles;
+  int fired_cycle = -1;
+  int first_parts;
+  int second_part_kills;
+  int second_part_presented;
+  int restored_checks;
+
+  virtual function void configure(grt_tb_knobs knobs);
+    super.configure(knobs);
+    knobs.cycles = 1500;
+    knobs.progress_interval = 250;
+    knobs.hot_register_rate = 0;
+    knobs.min_redirects = rounds;
+    knobs.min_splits = rounds;
+  endfunction
+
+  // Round: an FMA that writes f12, the branch in slot 1, and three wrong-path FMAs that fill the
+  // twelve FP lookups, so that the FMA in slot 5 writes f12 again in a second part. Every round
+  // is two whole groups long, as the correct path resumes in slot 0 after the branch.
+  virtual function void build(grt_tb_env env);
+    for (int r = 0; r < rounds; r++) begin
+      writers.push_back(fma(12, 1, 2, 3));
+      branches.push_back(branch(1, 2, 1'b1, 100000));
+      readers.push_back(fma(14, 12, 10, 11));
+      void'(fadd(15, 12, 11));
+      for (int i = 0; i < DecodeWidth + 4; i++) void'(addi(1 + i % 6, 1 + (i + 1) % 6));
+      wrong_entries.push_back(wrong(fma(10, 12, 4, 5)));
+      wrong_entries.push_back(wrong(fma(11, 10, 6, 7)));
+      wrong_entries.push_back(wrong(fma(10, 11, 8, 9)));
+      wrong_entries.push_back(wrong(fma(12, 10, 11, 13)));
+    end
+    env.stream.wrong_script.delete();
+  endfunction
+
+  function bit second_part_waits();
+    return env.dispatch.stage2.size() == 1 && env.dispatch.stage2[0].slot == DecodeWidth - 1 &&
+           env.dispatch.stage2[0].wrong_path;
+  endfunction
+
+  // Fire at once with the second part held in S2 in odd rounds, and after it left S2 in even ones
+  virtual function void stimulate();
+    grt_tb_uop uop;
+    if (round < rounds && !loaded && !env.decoder.wrong_path) begin
+      env.stream.wrong_script.delete();
+      for (int i = 0; i < 4; i++) env.stream.wrong_script.push_back(wrong_entries[4 * round + i]);
+      loaded = 1'b1;
+    end
+    if (round >= rounds || fired_cycle >= 0) return;
+    if (round % 2 == 1 && second_part_waits()) force_ready(1'b0);
+    uop = running(branches[round]);
+    if (uop == null) return;
+    if (!uop.renamed.checkpoint_valid) fail($sformatf("%s got no checkpoint", uop.describe()));
+    wait_cycles++;
+    if (round % 2 == 1 && !second_part_waits()) fail("the second part is not held in S2 at the redirect");
+    if (round % 2 == 0 && wait_cycles < 4) return;
+    void'(release_branch(uop));
+    fired_cycle = env.cycle;
+    wait_cycles = 0;
+    round++;
+    loaded = 1'b0;
+  endfunction
+
+  virtual function void review(int previous);
+    grt_tb_uop uop;
+    if (previous == fired_cycle) begin
+      if (!redirected) fail("the branch did not redirect");
+      if (stage2_seen.size() == 1 && stage2_seen[0].slot == DecodeWidth - 1) second_part_kills++;
+      recovery_cycle = previous;
+      expect_take = previous + 1;
+      resume_pos = branches[round - 1].pos + 1;
+      note_squashed();
+      fired_cycle = -1;
+    end
+    check_resume(previous);
+
+    // Count first parts that take the checkpoint
+    if (round < rounds && env.ports.take == 6'b011111 && env.dispatch.stage2.size() == DecodeWidth - 1 &&
+        env.dispatch.stage2[1].inst == branches[round])
+      first_parts++;
+
+    foreach (stage3_seen[i]) begin
+      uop = stage3_seen[i];
+      if (round < rounds && uop.inst == writers[round]) writer_uop = uop;
+      if (round < rounds && uop.inst == branches[round] && !uop.renamed.checkpoint_valid)
+        fail($sformatf("%s got no checkpoint", uop.describe()));
+      if (uop.wrong_path && uop.slot == DecodeWidth - 1 && uop.inst.decode.dest.domain == GRT_DOMAIN_FP &&
+          uop.inst.decode.dest.index == 12)
+        second_part_presented++;
+
+      // Check the restored f12
+      if (round == 0 || writer_uop == null || uop.inst != readers[round - 1]) continue;
+      if (uop.renamed.src[0].tag != writer_uop.renamed.dest.tag)
+        fail($sformatf("%s: f12 restored to tag %0d, expected tag %0d of %s", uop.describe(),
+                       uop.renamed.src[0].tag, writer_uop.renamed.dest.tag, writer_uop.describe()));
+      restored_checks++;
+    end
+  endfunction
+
+  virtual function void conclude();
+    require("first parts taken with the checkpoint", first_parts, rounds);
+    require("redirects that dropped the second part in S2", second_part_kills, rounds / 2);
+    require("second parts presented before the redirect", second_part_presented, rounds / 2);
+    require("groups taken one cycle after a redirect", resumed, rounds);
+    require("restored f12 read by the first correct-path group", restored_checks, rounds);
+  endfunction
+endclass
+
+// Restores in the cycle of a walk beat, of a checkpoint in slot 1 whose later slots the beat writes too
+class grt_tb_dir_restore_walk extends grt_tb_walk_directed;
+  grt_tb_inst writers[$];
+  grt_tb_inst readers[$];
+  grt_tb_inst inner[$];
+  grt_tb_uop writer_uop;
+  grt_tb_uop inner_uop;
+  int inner_cycle = -1;
+  int outer_fired = -1;
+  int variants[3];
+  int shared_beats;
+  int restored_checks;
+
+  virtual function void configure(grt_tb_knobs knobs);
+    super.configure(knobs);
+    rounds = 9;
+    knobs.cycles = 4000;
+    knobs.clear_mix();
+    knobs.weight(GRT_TB_ALU, 1);
+    knobs.min_redirects = 2 * rounds;
+    knobs.min_walk_restores = rounds;
+  endfunction
+
+  // Pad to a slot, counting from the first group after the last branch
+  function void pad_from(int base, int slot);
+    while ((env.stream.script.size() - base) % DecodeWidth != slot) void'(addi(28 + env.stream.script.size() % 4, 28));
+  endfunction
+
+  // Round: held checkpoints, a writer of x20, the outer branch in slot 1, and a wrong path that
+  // writes x20 to x22 only, with the inner branch eleven entries in
+  virtual function void build(grt_tb_env env);
+    int base;
+    wrong_count = 4 + 8 * DecodeWidth;
+    base = 0;
+    for (int r = 0; r < rounds; r++) begin
+      pad_from(base, 0);
+      round_start.push_back(env.stream.script.size());
+      holder_count.push_back(NumCheckpoints - 1);
+      for (int i = 0; i < NumCheckpoints - 1; i++) holders.push_back(holder());
+      pad_from(base, 0);
+      writers.push_back(addi(20, 1));
+      branches.push_back(branch(0, 0, 1'b1, 100000));
+      base = env.stream.script.size();
+      readers.push_back(add(1, 20, 21));
+      void'(add(2, 22, 23));
+      void'(add(3, 20, 22));
+      void'(add(4, 21, 23));
+      void'(addi(5, 20));
+      void'(addi(6, 21));
+      correct_path_tail();
+      wrong_entries.push_back(wrong(addi(20, 21)));
+      wrong_entries.push_back(wrong(addi(21, 20)));
+      wrong_entries.push_back(wrong(addi(20, 22)));
+      wrong_entries.push_back(wrong(addi(22, 20)));
+      for (int i = 0; i < 8 * DecodeWidth; i++) begin
+        if (i == DecodeWidth) begin
+          inner.push_back(wrong(holder()));
+          wrong_entries.push_back(inner[r]);
+        end else begin
+          wrong_entries.push_back(wrong(addi(20 + i % 3, 20 + (i + 1) % 3)));
+        end
+      end
+    end
+    env.stream.wrong_script.delete();
+  endfunction
+
+  // Fire the inner branch, then the outer one by variant r % 3: mid-walk, with the final beat, with the first beat
+  virtual function void stimulate();
+    grt_tb_uop outer;
+    gate();
+    if (round >= rounds) return;
+    if (env.decoder.wrong_path && env.stream.wrong_script.size() == 0 && env.decoder.group.size() == 0)
+      stop_decode();
+    outer = find(branches[round]);
+    case (phase)
+      0: begin
+        inner_uop = running(inner[round]);
+        if (outer != null && (!outer.renamed.checkpoint_valid || outer.slot != 1))
+          fail($sformatf("%s: slot %0d, checkpoint %b", outer.describe(), outer.slot, outer.renamed.checkpoint_valid));
+        if (inner_uop == null || younger_than(inner_uop) < 40) return;
+        if (inner_uop.renamed.checkpoint_valid) fail($sformatf("%s got a checkpoint", inner_uop.describe()));
+        inner_uop.mispredict = 1'b1;
+        void'(release_branch(inner_uop));
+        inner_cycle = env.cycle;
+        phase = 1;
+      end
+      1: begin
+        if (!env.dispatch.walking || env.cycle < env.dispatch.walk_from) return;
+        case (round % 3)
+          0: if (env.dispatch.walk_queue.size() < 10 || env.dispatch.walk_queue.size() > 25) return;
+          1: if (env.dispatch.walk_queue.size() > 2) return;
+          default: if (env.cycle != env.dispatch.walk_from) return;
+        endcase
+        env.dispatch.walk_pattern.push_back(2);
+        void'(release_branch(running(branches[round])));
+        outer_fired = env.cycle;
+        phase = 2;
+      end
+      2: if (take_cycle >= 0) begin
+        release_holders();
+        phase = 3;
+      end
+      default: if (outer == null) next_round();
+    endcase
+  endfunction
+
+  virtual function void review(int previous);
+    grt_tb_uop uop;
+    bit shared;
+    if (previous == inner_cycle) begin
+      if (!redirected || !env.dispatch.walking) fail($sformatf("round %0d: the inner branch did not walk", round));
+      inner_cycle = -1;
+    end
+    if (previous == outer_fired) begin
+      if (!redirected) fail($sformatf("round %0d: the outer branch did not redirect", round));
+      if (env.dispatch.walking) fail("the walk goes on after a redirect with a checkpoint");
+      if (env.dispatch.walk_beat.size() == 0) fail($sformatf("round %0d: no walk beat with the restore", round));
+      if (round % 3 == 1 && !env.dispatch.walk_done)
+        fail($sformatf("round %0d: the restore missed the final beat", round));
+      shared = 1'b0;
+      foreach (env.dispatch.walk_beat[i])
+        if (env.dispatch.walk_beat[i].renamed.dest.valid && env.dispatch.walk_beat[i].renamed.dest.index >= 20 &&
+            env.dispatch.walk_beat[i].renamed.dest.index <= 22)
+          shared = 1'b1;
+      shared_beats += int'(shared);
+      variants[round % 3]++;
+      redirect_cycle = previous;
+      expect_take = previous + 1;
+      outer_fired = -1;
+    end
+    track_walk(previous);
+
+    // Check the restored x20
+    foreach (stage3_seen[i]) begin
+      uop = stage3_seen[i];
+      if (round < rounds && uop.inst == writers[round]) writer_uop = uop;
+      if (writer_uop == null || uop.inst != readers[round]) continue;
+      if (uop.renamed.src[0].tag != writer_uop.renamed.dest.tag)
+        fail($sformatf("%s: x20 restored to tag %0d, expected tag %0d of %s", uop.describe(),
+                       uop.renamed.src[0].tag, writer_uop.renamed.dest.tag, writer_uop.describe()));
+      restored_checks++;
+    end
+  endfunction
+
+  virtual function void conclude();
+    require("restores in mid-walk", variants[0], rounds / 3);
+    require("restores with the final beat", variants[1], rounds / 3);
+    require("restores with the first beat", variants[2], rounds / 3);
+    require("beats that write a register of the restored records", shared_beats, rounds);
+    require("correct-path groups taken after the restore", resumed, rounds);
+    require("restored x20 read by the first correct-path group", restored_checks, rounds);
+  endfunction
+endclass

@@ -18,8 +18,8 @@ package grt_tb_pkg;
   `include "grt_tb_tests.svh"
   `include "grt_tb_directed.svh"
   `include "grt_tb_directed_pipeline.svh"
+  `include "grt_tb_directed_walk.svh"
   `include "grt_tb_directed_recovery.svh"
   `include "grt_tb_directed_elim.svh"
-  `include "grt_tb_directed_walk.svh"
   `include "grt_tb_directed_list.svh"
 endpackage
