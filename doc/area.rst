@@ -6,6 +6,42 @@ Most of that area is in two structures that exist once per domain.
 The sharer counts of move elimination (two bits per tag, updated by eight retirements per cycle) and the eight checkpoint maps each take about a fifth of the block.
 The rest of the rename maps, the free lists and the ready bits follow, and steering, recovery and retirement together take less than a twentieth.
 
+Checkpoint storage and write ports
+----------------------------------
+
+The figures in the tables below were measured on release 1.0, before the checkpoint storage and the write ports of the speculative maps were changed.
+Every checkpoint of a group now stores the map after the whole group, which the map write of S2 already builds, so the three per-port map builds are gone.
+With the map, each checkpoint keeps one record (valid, register, old tag) for each of the five slots that can follow its branch, and a restore writes those old tags back over the copied map through the write ports.
+Rename slots, walk entries and restore records never write in the same cycle, so they share eight write ports instead of the fourteen of release 1.0.
+
+The flip-flop bits of the checkpoint storage, counted from the RTL, are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Map per checkpoint
+     - Records per checkpoint
+     - Eight checkpoints
+     - Release 1.0
+   * - Integer
+     - 248 (31 registers of 8 bits)
+     - 70 (5 of 1 + 5 + 8 bits)
+     - 2,544
+     - 1,984
+   * - Floating point
+     - 256 (32 registers of 8 bits)
+     - 70
+     - 2,608
+     - 2,048
+   * - Vector (vector build)
+     - 224 (32 registers of 7 bits)
+     - 65 (5 of 1 + 5 + 7 bits)
+     - 2,312
+     - 1,792
+
+The scalar build gains 1,120 bits (4,032 to 5,152) and the vector build 1,640, which leaves both below their limits of 14,000 and 18,000 bits.
+
 Measuring area
 --------------
 
@@ -219,7 +255,8 @@ Reducing the area
 The table lists the largest savings found, largest first.
 A figure marked as measured compares a synthesis of a modified copy of one module with a synthesis of the unmodified module, both by the flow's synthesis steps and area script on the module alone.
 The unmodified integer map gives 5,693 µm² and the unmodified integer move-elimination unit 5,224 µm² in that setting.
-The copies are not part of the repository, and no change below has been made to the RTL.
+The copies are not part of the repository.
+The group checkpoints and the shared write ports are now made in the RTL, as described above, and the other changes are not.
 The savings are hierarchical areas, and a flat synthesis will save somewhat less.
 The timing figures are the stage slacks of ``make synth`` (``sta.scalar``) at 320 MHz: S1 1,103 ps, S2 1,203 ps, retirement 1,292 ps, recovery 1,015 ps and the decode handshake 546 ps.
 

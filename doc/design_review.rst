@@ -141,3 +141,23 @@ These faults were found while the vector build, the random recovery tests, the s
      - Low
      - The wakeup port row of the specification allows each tag on at most one port of its domain, and the ready-bit section states both input rules of ``grt_busy``.
      - ``busy.random``, ``busy.wakeup_alloc``
+
+Area revision
+-------------
+
+The changes of the area revision were reviewed in the same way before they were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-22
+     - beq holds checkpoint k in slot 1 and add x5 in slot 2 maps x5 from tag A to the new tag C. The checkpoint stores the group's map (x5 is C) and the record (x5, A). If the restore copy won over the port writes, as it wins over a walk beat, x5 would stay C after a redirect on k while the free-list head moves back over C, so C would be allocated again while x5 still maps to it. A walk beat in the restore cycle would also compete for the ports.
+     - High
+     - In a restore cycle the write ports carry the checkpoint's records and the walk beat of that cycle is dropped. The records win over the copy, the oldest slot wins among them and a flush copy wins over both. An assertion checks that no walk entry is valid in a restore cycle.
+     - ``dir_restore_repeat``, ``dir_restore_walk``, ``dir_split_checkpoint``, assertions ``a_restore_copy`` and ``a_restore_no_walk``

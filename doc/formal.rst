@@ -272,4 +272,4 @@ A deep proof has the bug of its shallow proof.
      - every slot of a group takes the tag at the head
    * - ``map_recovery``
      - ``rtl/grt_map_table.sv``
-     - a checkpoint stores the map before its group instead of after its slot
+     - a restore copies the checkpoint's map over the old tags of the slots after its branch instead of under them

@@ -326,7 +326,7 @@ It raises ``rob_rename_walk_done_wk`` in the cycle of the final beat, or in the 
 Each beat is applied in the cycle it arrives: the old tags are written back into the maps (the oldest entry wins where one beat writes a register twice), each free-list head moves back by the beat's allocations in its domain, and the checkpoints of walked branches are released.
 A walked branch that resolved before the redirect may name a checkpoint that is already free or that a younger walked branch holds, and releasing it again is harmless because every branch renamed since is walked too.
 A redirect without a checkpoint for an older branch during a walk does not restart it. The beat of that cycle is applied, its done is ignored, and the reorder buffer continues from the next unwalked entry.
-A redirect with a checkpoint or a flush ends a walk.
+A redirect with a checkpoint or a flush ends a walk, and the beat that arrives with it is dropped, because the restore or the flush sets the maps and heads outright.
 Decode ready stays low from the redirect through the cycle with ``rob_rename_walk_done_wk``, and it can be high in the cycle after it.
 A walk of the 255 micro-ops behind a branch at the head of a full window therefore ends 32 cycles after the redirect.
 
@@ -454,11 +454,18 @@ Each map has 12 source read ports and six further ports that read the old destin
 The old tags are needed because retirement releases them and the walk restores them, and sharing the 12 source ports with these reads would split an average integer group (about 8.4 source and 3.4 destination lookups) often enough to miss 5.7 micro-ops per cycle.
 Each map reads ``lookup`` and the old destinations in S1 and registers the tags when ``rename_map_load_s1`` is high.
 In S2 it resolves every source and old tag from the bypass selects, using ``rename_map_dest_tag_s2`` for group hits and its last-departed register for departed hits.
-When ``rename_map_commit_s2`` is high it writes the youngest writers, loads the last-departed register with the group's tags in its domain, and writes each checkpoint in ``recover_map_checkpoint_s2`` as the map after the checkpoint's slot.
-``recover_map_restore_ex`` copies a checkpoint into the map at the end of the cycle, and ``recover_map_flush_r2`` copies the committed map.
+When ``rename_map_commit_s2`` is high it writes the youngest writers, loads the last-departed register with the group's tags in its domain, and writes each checkpoint in ``recover_map_checkpoint_s2``.
+Every checkpoint of a group part stores the map after the whole part, together with one record (valid, register, old tag) for each slot of the part after the checkpoint's slot that has a destination in the map's domain.
+``recover_map_restore_ex`` copies the checkpoint's map into the speculative map and writes its records over the copy, both at the end of the redirect cycle, so the map ends as it stood after the checkpoint's slot.
+Where two records name one register, the older slot wins.
+``recover_map_flush_r2`` copies the committed map and wins over a restore.
 ``retire_map_write_r1`` writes the committed map, a later port winning over an earlier one.
 ``recover_map_walk_wk`` writes the old tag of every valid entry with a renamed destination in the map's domain into the speculative map, a later (older) entry winning.
-A restore or a flush copy in the same cycle wins over the walk.
+
+The speculative map has eight write ports, which the rename slots, the walk entries and the records of a restore share, because no two of them write in the same cycle.
+``grt_recover`` drops the walk beat of a cycle with a restore or a flush, and the map's checker asserts that no walk entry is valid in a restore cycle.
+The restore reads the records from flip-flops through one 8:1 select by the redirect's checkpoint index, so the path from the redirect input to the map is short.
+
 ``grt_vmap`` stores seven-bit tags and widens its tag outputs with the top bit low, and the vector free list stores seven-bit tags as well.
 Because the top bit is not stored, a vector tag returned on the retirement or walk port must have it low.
 
@@ -496,7 +503,7 @@ It drives the restore in the redirect cycle, the flush copy two cycles after the
 ``recover_steer_free_s1`` is the registered number of free checkpoints.
 A redirect without a checkpoint starts a walk unless a flush comes with it.
 While the walk lasts, ``recover_rename_hold_ex`` is high and each beat is passed on in its own cycle: the entries to the maps, the count of walked allocations of each domain to its free list, the count of walked eliminated moves of each domain to its ``grt_mvelim``, and the checkpoints of walked branches are released.
-A further redirect without a checkpoint during the walk keeps it going and its beat is applied, a redirect with a checkpoint or a flush ends it, and otherwise it ends with the beat that carries done.
+A further redirect without a checkpoint during the walk keeps it going and its beat is applied, a redirect with a checkpoint or a flush ends it and drops its beat, and otherwise it ends with the beat that carries done.
 
 Retirement
 ~~~~~~~~~~
