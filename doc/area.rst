@@ -40,7 +40,8 @@ The flip-flop bits of the checkpoint storage, counted from the RTL, are the foll
      - 2,312
      - 1,792
 
-The scalar build gains 1,120 bits (4,032 to 5,152) and the vector build 1,640, which leaves both below their limits of 14,000 and 18,000 bits.
+The scalar build gains 1,120 bits (4,032 to 5,152) and the vector build 1,640.
+Added to the synthesized counts of release 1.0 (11,872 and 15,706 bits), that gives 12,992 and 17,346 bits, below the limits of 14,000 and 18,000.
 
 Measuring area
 --------------
