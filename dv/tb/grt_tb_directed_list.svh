@@ -31,6 +31,9 @@ function automatic grt_tb_test grt_tb_directed_test(string name);
   grt_tb_dir_elim_double_move elim_double_move;
   grt_tb_dir_elim_table_full elim_table_full;
   grt_tb_dir_elim_table_recover elim_table_recover;
+  grt_tb_dir_restore_repeat restore_repeat;
+  grt_tb_dir_restore_walk restore_walk;
+  grt_tb_dir_split_checkpoint split_checkpoint;
   case (name)
     "dir_chain6": begin
       chain6 = new();
@@ -151,6 +154,18 @@ function automatic grt_tb_test grt_tb_directed_test(string name);
     "dir_elim_table_recover": begin
       elim_table_recover = new();
       return elim_table_recover;
+    end
+    "dir_restore_repeat": begin
+      restore_repeat = new();
+      return restore_repeat;
+    end
+    "dir_restore_walk": begin
+      restore_walk = new();
+      return restore_walk;
+    end
+    "dir_split_checkpoint": begin
+      split_checkpoint = new();
+      return split_checkpoint;
     end
     default: return null;
   endcase
