@@ -61,7 +61,7 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
-.PHONY: pnr pnr-run gls gls-reset gls-test build-gls
+.PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-formal_sim synth-run sta sta-check sta-run
 
@@ -267,20 +267,26 @@ synth-run:
 # (FLOW_VARIANT=small, GRT_SMALL) from the same config and SDC. Every group, retirement and
 # walk width is kept, so the S2 path and the retirement path are each inside the one run.
 PNR_ORFS = $(FLOW_MAKE) FLOW_VARIANT=small
-PNR_DIRS := $(call flow_dir,reports,small) $(call flow_dir,logs,small)
 PNR_RESULTS := $(call flow_dir,results,small)
 PNR_PERIOD := 3125
 
 # Check the final layout even after a failed flow, so that every missing report is listed.
-# The report times WC and BC again on 6_final.odb with the flow's SPEF, because the flow's
+# The check times WC and BC again on 6_final.odb with the flow's SPEF, because the flow's
 # own timing report gives only the worst over both corners.
 pnr:
 	@rm -rf build/results/pnr
 	@$(CHECK) pnr pnr.flow --timeout 14400 -- $(SUBMAKE) pnr-run
-	@$(CHECK) pnr pnr.report --timeout 3600 -- $(PYTHON) scripts/grt_pnr_report.py $(PNR_DIRS) \
-	  --results $(PNR_RESULTS) --period $(PNR_PERIOD) --corners "WC BC" --sta-log build/logs/pnr.sta.log
-	@cat build/logs/pnr.report.log
+	@$(CHECK) pnr pnr.report --timeout 3600 -- $(SUBMAKE) pnr-check
+	@sed -n '/^  miss:/p; /^standard cells/,$$p' build/logs/pnr.report.log
 	@$(SUMMARY) pnr
+
+pnr-check:
+	@wc=$$($(PNR_ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	bc=$$($(PNR_ORFS) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	if [ -z "$$wc" ] || [ -z "$$bc" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
+	env WC_LIB_FILES="$$wc" BC_LIB_FILES="$$bc" PNR_RESULTS=$(PNR_RESULTS) PNR_PERIOD=$(PNR_PERIOD) \
+	  PNR_LOGS=$(call flow_dir,logs,small) PNR_REPORTS=$(call flow_dir,reports,small) \
+	  openroad -no_init -no_splash -exit syn/grt_pnr_check.tcl
 
 pnr-run:
 	$(PNR_ORFS) clean_all

@@ -96,7 +96,7 @@ These targets run outside `make ci`, because each takes from a quarter of an hou
 | Target | What it runs |
 |---|---|
 | `make synth` | synthesis of both builds at full size and static timing of each netlist, as described above |
-| `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `scripts/grt_pnr_report.py` |
+| `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `syn/grt_pnr_check.tcl` |
 | `make gls` | the gate-level checks of the scalar netlist of `make synth` (see [dv/README.rst](dv/README.rst)) |
 | `make area` | a synthesis with the hierarchy kept, and the area of every unit and structure (see [doc/area.rst](doc/area.rst)) |
 | `make formal-deep` | the formal proofs at the depth of a walk after a full window, and the check that no such walk ends earlier |
