@@ -423,7 +423,8 @@ PYTHON ?= python3
 SPIKE = $(shell $(PYTHON) -c 'import importlib.util as u, os; s = u.find_spec("riscv"); \
   print(os.path.join(s.submodule_search_locations[0], "data", "bin", "spike") if s else "")' 2> /dev/null)
 SPIKE_ISA := rv64gc
-SPIKE_FLAGS = --isa=$(SPIKE_ISA) -m0x80000000:0x100000 --log-commits
+# Log the disassembly of every instruction too, since the trace converter reads it
+SPIKE_FLAGS = --isa=$(SPIKE_ISA) -m0x80000000:0x100000 -l --log-commits
 SPIKE_TIMEOUT ?= 60
 # Vector cases, with VLEN in bits set through Spike's zvl extension
 SPIKE_VLEN := 128
