@@ -105,23 +105,23 @@ build_reuse = cp -a $(REUSE)/$(1)/. build/$(1) && rm -rf build/$(1).new && \
   (cd build/$(1).new && for file in *; do cmp -s $$file ../$(1)/$$file || cp $$file ../$(1)/; done) && \
   $(MAKE) -C build/$(1) -f V$(2).mk -j $(JOBS)
 
-build-tb:
-	@$(call build,tb,grt_tb,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/tb/tb.f)
+# Build and test rules of a testbench, given its check prefix, build name, folder, top module and sources
+define testbench
+build-$(2):
+	@$$(call build,$(3),$(4),$(5))
 
-build-tb_vector:
-	@$(call build,tb_vector,grt_tb,-f rtl/grt_vector.f -f rtl/grt_checkers.f -f dv/tb/tb.f)
+test-$(1).%: build-$(2)
+	@$$(call run_test,$(1).$$*,build/$(3)/$(4),$$*)
+endef
 
-build-free:
-	@$(call build,free_tb,grt_free_tb,-f dv/unit/free.f)
-
-build-free_small:
-	@$(call build,free_tb_small,grt_free_tb,-GNumPhys=16 -GNumMapped=7 -f dv/unit/free.f)
+$(eval $(call testbench,tb,tb,tb,grt_tb,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/tb/tb.f))
+$(eval $(call testbench,tbv,tb_vector,tb_vector,grt_tb,-f rtl/grt_vector.f -f rtl/grt_checkers.f -f dv/tb/tb.f))
+$(eval $(call testbench,free,free,free_tb,grt_free_tb,-f dv/unit/free.f))
+$(eval $(call testbench,free_small,free_small,free_tb_small,grt_free_tb,-GNumPhys=16 -GNumMapped=7 -f dv/unit/free.f))
+$(eval $(call testbench,busy,busy,busy_tb,grt_busy_tb,-f dv/unit/busy.f))
 
 build-mvelim:
 	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
-
-build-busy:
-	@$(call build,busy_tb,grt_busy_tb,-f dv/unit/busy.f)
 
 build-formal_sim:
 	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
@@ -137,23 +137,8 @@ test:
 	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
-test-tb.%: build-tb
-	@$(call run_test,tb.$*,build/tb/grt_tb,$*)
-
-test-tbv.%: build-tb_vector
-	@$(call run_test,tbv.$*,build/tb_vector/grt_tb,$*)
-
-test-free.%: build-free
-	@$(call run_test,free.$*,build/free_tb/grt_free_tb,$*)
-
-test-free_small.%: build-free_small
-	@$(call run_test,free_small.$*,build/free_tb_small/grt_free_tb,$*)
-
 test-mvelim.%: build-mvelim
 	@$(call run_test,mvelim.$*,build/mvelim_tb/grt_mvelim_tb,$*)
-
-test-busy.%: build-busy
-	@$(call run_test,busy.$*,build/busy_tb/grt_busy_tb,$*)
 
 # Spike replay
 # A failed or missing trace rule removes the trace, so both replays of that program fail on the missing file.
@@ -175,10 +160,10 @@ test-replayv.%: build-tb_vector case-trace.%
 	@$(call run_test,replayv.$*,build/tb_vector/grt_tb,replay) +trace_file=build/cases/$*.trace
 
 # Sum the integer programs' replay_perf runs, each of which must have passed with one throughput line
-REPLAY_SUM := BEGIN { if (ARGC < 2) { print "no integer program in CASES_INT"; failed = 1; exit 1 } } \
-  /^PASS replay_perf / { passed[FILENAME] = 1 } \
+# Without a log, awk reads the empty standard input and the sum fails.
+REPLAY_SUM := /^PASS replay_perf / { passed[FILENAME] = 1 } \
   /^throughput [0-9.]+ uops\/cycle [0-9]+ uops [0-9]+ cycles$$/ { uops += $$4; cycles += $$6; lines[FILENAME]++ } \
-  END { if (failed) exit 1; \
+  END { if (ARGC < 2) print "no integer program in CASES_INT"; \
     for (i = 1; i < ARGC; i++) if (!passed[ARGV[i]] || lines[ARGV[i]] != 1) { \
       print ARGV[i] ": no passing run with one throughput line"; failed = 1 } \
     if (failed || cycles == 0) exit 1; \
@@ -190,7 +175,7 @@ REPLAY_INT_RUNS = $(CASES_INT:%=test-replay_perf.%)
 
 .SECONDEXPANSION:
 test-replay_perf.int: $$(REPLAY_INT_RUNS)
-	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log)
+	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log) < /dev/null
 	@sed 's/^/       /' build/logs/replay_perf.int.log
 
 test-formal_sim.%: build-formal_sim
@@ -251,12 +236,10 @@ synth-run:
 	$(ORFS) clean_synth
 	$(ORFS) -j1 synth
 	@bits=$$(awk '/^=== / { top = ($$2 == "grt_rename") } \
-	  top && $$1 ~ /^[0-9]+$$/ && $$NF == "cells" { seen = 1 } \
-	  top && $$1 ~ /^[0-9]+$$/ && $$NF ~ /^(DFF|SDF)/ { n = 1; \
-	    if (match($$NF, /H[0-9]+V[0-9]+X/)) { split(substr($$NF, RSTART + 1, RLENGTH - 2), hv, "V"); n = hv[1] * hv[2] } \
-	    else if (match($$NF, /V[0-9]+X/)) { n = substr($$NF, RSTART + 1, RLENGTH - 2) } \
-	    count += $$1 * n } \
-	  top && $$1 ~ /^[0-9]+$$/ && $$NF ~ /^\$$/ { generic = 1 } \
+	  top && $$1 ~ /^[0-9]+$$/ { cell = $$NF; n = 1; seen += cell == "cells"; generic += cell ~ /^\$$/; \
+	    if (match(cell, /V[0-9]+X/)) n = substr(cell, RSTART + 1, RLENGTH - 2); \
+	    if (match(cell, /H[0-9]+V/)) n *= substr(cell, RSTART + 1, RLENGTH - 2); \
+	    if (cell ~ /^(DFF|SDF)/) count += $$1 * n } \
 	  END { if (seen && !generic) print count + 0 }' $(SYNTH_STAT)); \
 	if [ -z "$$bits" ]; then echo "flip-flop bits: not parsed from $(SYNTH_STAT)"; exit 1; fi; \
 	echo "flip-flop bits: $$bits (limit $(FF_LIMIT))"; \
