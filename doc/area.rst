@@ -17,7 +17,7 @@ Run
    make area
 
 ``make area`` synthesizes the scalar build again with every module kept (the flow's ``hier`` variant, ``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0``), which takes about 10 minutes on one core.
-``scripts/grt_area.py`` then reads that netlist and the flat netlist of ``make synth`` and writes ``build/area/hier.txt`` and ``build/area/flat.txt``.
+``scripts/grt_area.py`` then reads that netlist and the flat netlist of ``make synth`` through Yosys, which also gives the area of every cell from the flow's Liberty files, and writes ``build/area/hier.txt`` and ``build/area/flat.txt``.
 Each report gives the area, cells and flip-flop bits of every instance, and shares the cells of each module out to the registers and output ports they feed.
 A combinational cell that feeds several of them is split evenly between them and shown as shared.
 The check ``area.flat`` fails when there is no flat netlist, so you must run ``make synth`` first and again after every RTL change.
