@@ -63,7 +63,7 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
-.PHONY: pnr pnr-run gls gls-reset gls-test build-gls
+.PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-formal_sim synth-run sta sta-check sta-run
 
@@ -107,23 +107,23 @@ build_reuse = cp -a $(REUSE)/$(1)/. build/$(1) && rm -rf build/$(1).new && \
   (cd build/$(1).new && for file in *; do cmp -s $$file ../$(1)/$$file || cp $$file ../$(1)/; done) && \
   $(MAKE) -C build/$(1) -f V$(2).mk -j $(JOBS)
 
-build-tb:
-	@$(call build,tb,grt_tb,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/tb/tb.f)
+# Build and test rules of a testbench, given its check prefix, build name, folder, top module and sources
+define testbench
+build-$(2):
+	@$$(call build,$(3),$(4),$(5))
 
-build-tb_vector:
-	@$(call build,tb_vector,grt_tb,-f rtl/grt_vector.f -f rtl/grt_checkers.f -f dv/tb/tb.f)
+test-$(1).%: build-$(2)
+	@$$(call run_test,$(1).$$*,build/$(3)/$(4),$$*)
+endef
 
-build-free:
-	@$(call build,free_tb,grt_free_tb,-f dv/unit/free.f)
-
-build-free_small:
-	@$(call build,free_tb_small,grt_free_tb,-GNumPhys=16 -GNumMapped=7 -f dv/unit/free.f)
+$(eval $(call testbench,tb,tb,tb,grt_tb,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/tb/tb.f))
+$(eval $(call testbench,tbv,tb_vector,tb_vector,grt_tb,-f rtl/grt_vector.f -f rtl/grt_checkers.f -f dv/tb/tb.f))
+$(eval $(call testbench,free,free,free_tb,grt_free_tb,-f dv/unit/free.f))
+$(eval $(call testbench,free_small,free_small,free_tb_small,grt_free_tb,-GNumPhys=16 -GNumMapped=7 -f dv/unit/free.f))
+$(eval $(call testbench,busy,busy,busy_tb,grt_busy_tb,-f dv/unit/busy.f))
 
 build-mvelim:
 	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
-
-build-busy:
-	@$(call build,busy_tb,grt_busy_tb,-f dv/unit/busy.f)
 
 build-formal_sim:
 	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
@@ -139,23 +139,8 @@ test:
 	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
-test-tb.%: build-tb
-	@$(call run_test,tb.$*,build/tb/grt_tb,$*)
-
-test-tbv.%: build-tb_vector
-	@$(call run_test,tbv.$*,build/tb_vector/grt_tb,$*)
-
-test-free.%: build-free
-	@$(call run_test,free.$*,build/free_tb/grt_free_tb,$*)
-
-test-free_small.%: build-free_small
-	@$(call run_test,free_small.$*,build/free_tb_small/grt_free_tb,$*)
-
 test-mvelim.%: build-mvelim
 	@$(call run_test,mvelim.$*,build/mvelim_tb/grt_mvelim_tb,$*)
-
-test-busy.%: build-busy
-	@$(call run_test,busy.$*,build/busy_tb/grt_busy_tb,$*)
 
 # Spike replay
 # A failed or missing trace rule removes the trace, so both replays of that program fail on the missing file.
@@ -177,10 +162,10 @@ test-replayv.%: build-tb_vector case-trace.%
 	@$(call run_test,replayv.$*,build/tb_vector/grt_tb,replay) +trace_file=build/cases/$*.trace
 
 # Sum the integer programs' replay_perf runs, each of which must have passed with one throughput line
-REPLAY_SUM := BEGIN { if (ARGC < 2) { print "no integer program in CASES_INT"; failed = 1; exit 1 } } \
-  /^PASS replay_perf / { passed[FILENAME] = 1 } \
+# Without a log, awk reads the empty standard input and the sum fails.
+REPLAY_SUM := /^PASS replay_perf / { passed[FILENAME] = 1 } \
   /^throughput [0-9.]+ uops\/cycle [0-9]+ uops [0-9]+ cycles$$/ { uops += $$4; cycles += $$6; lines[FILENAME]++ } \
-  END { if (failed) exit 1; \
+  END { if (ARGC < 2) print "no integer program in CASES_INT"; \
     for (i = 1; i < ARGC; i++) if (!passed[ARGV[i]] || lines[ARGV[i]] != 1) { \
       print ARGV[i] ": no passing run with one throughput line"; failed = 1 } \
     if (failed || cycles == 0) exit 1; \
@@ -192,7 +177,7 @@ REPLAY_INT_RUNS = $(CASES_INT:%=test-replay_perf.%)
 
 .SECONDEXPANSION:
 test-replay_perf.int: $$(REPLAY_INT_RUNS)
-	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log)
+	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log) < /dev/null
 	@sed 's/^/       /' build/logs/replay_perf.int.log
 
 test-formal_sim.%: build-formal_sim
@@ -253,12 +238,10 @@ synth-run:
 	$(ORFS) clean_synth
 	$(ORFS) -j1 synth
 	@bits=$$(awk '/^=== / { top = ($$2 == "grt_rename") } \
-	  top && $$1 ~ /^[0-9]+$$/ && $$NF == "cells" { seen = 1 } \
-	  top && $$1 ~ /^[0-9]+$$/ && $$NF ~ /^(DFF|SDF)/ { n = 1; \
-	    if (match($$NF, /H[0-9]+V[0-9]+X/)) { split(substr($$NF, RSTART + 1, RLENGTH - 2), hv, "V"); n = hv[1] * hv[2] } \
-	    else if (match($$NF, /V[0-9]+X/)) { n = substr($$NF, RSTART + 1, RLENGTH - 2) } \
-	    count += $$1 * n } \
-	  top && $$1 ~ /^[0-9]+$$/ && $$NF ~ /^\$$/ { generic = 1 } \
+	  top && $$1 ~ /^[0-9]+$$/ { cell = $$NF; n = 1; seen += cell == "cells"; generic += cell ~ /^\$$/; \
+	    if (match(cell, /V[0-9]+X/)) n = substr(cell, RSTART + 1, RLENGTH - 2); \
+	    if (match(cell, /H[0-9]+V/)) n *= substr(cell, RSTART + 1, RLENGTH - 2); \
+	    if (cell ~ /^(DFF|SDF)/) count += $$1 * n } \
 	  END { if (seen && !generic) print count + 0 }' $(SYNTH_STAT)); \
 	if [ -z "$$bits" ]; then echo "flip-flop bits: not parsed from $(SYNTH_STAT)"; exit 1; fi; \
 	echo "flip-flop bits: $$bits (limit $(FF_LIMIT))"; \
@@ -269,20 +252,26 @@ synth-run:
 # (FLOW_VARIANT=small, GRT_SMALL) from the same config and SDC. Every group, retirement and
 # walk width is kept, so the S2 path and the retirement path are each inside the one run.
 PNR_ORFS = $(FLOW_MAKE) FLOW_VARIANT=small
-PNR_DIRS := $(call flow_dir,reports,small) $(call flow_dir,logs,small)
 PNR_RESULTS := $(call flow_dir,results,small)
 PNR_PERIOD := 3125
 
 # Check the final layout even after a failed flow, so that every missing report is listed.
-# The report times WC and BC again on 6_final.odb with the flow's SPEF, because the flow's
+# The check times WC and BC again on 6_final.odb with the flow's SPEF, because the flow's
 # own timing report gives only the worst over both corners.
 pnr:
 	@rm -rf build/results/pnr
 	@$(CHECK) pnr pnr.flow --timeout 14400 -- $(SUBMAKE) pnr-run
-	@$(CHECK) pnr pnr.report --timeout 3600 -- $(PYTHON) scripts/grt_pnr_report.py $(PNR_DIRS) \
-	  --results $(PNR_RESULTS) --period $(PNR_PERIOD) --corners "WC BC" --sta-log build/logs/pnr.sta.log
-	@cat build/logs/pnr.report.log
+	@$(CHECK) pnr pnr.report --timeout 3600 -- $(SUBMAKE) pnr-check
+	@sed -n '/^  miss:/p; /^standard cells/,$$p' build/logs/pnr.report.log
 	@$(SUMMARY) pnr
+
+pnr-check:
+	@wc=$$($(PNR_ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	bc=$$($(PNR_ORFS) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	if [ -z "$$wc" ] || [ -z "$$bc" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
+	env WC_LIB_FILES="$$wc" BC_LIB_FILES="$$bc" PNR_RESULTS=$(PNR_RESULTS) PNR_PERIOD=$(PNR_PERIOD) \
+	  PNR_LOGS=$(call flow_dir,logs,small) PNR_REPORTS=$(call flow_dir,reports,small) \
+	  openroad -no_init -no_splash -exit syn/grt_pnr_check.tcl
 
 pnr-run:
 	$(PNR_ORFS) clean_all
@@ -419,7 +408,8 @@ PYTHON ?= python3
 SPIKE = $(shell $(PYTHON) -c 'import importlib.util as u, os; s = u.find_spec("riscv"); \
   print(os.path.join(s.submodule_search_locations[0], "data", "bin", "spike") if s else "")' 2> /dev/null)
 SPIKE_ISA := rv64gc
-SPIKE_FLAGS = --isa=$(SPIKE_ISA) -m0x80000000:0x100000 --log-commits
+# Log the disassembly of every instruction too, since the trace converter reads it
+SPIKE_FLAGS = --isa=$(SPIKE_ISA) -m0x80000000:0x100000 -l --log-commits
 SPIKE_TIMEOUT ?= 60
 # Vector cases, with VLEN in bits set through Spike's zvl extension
 SPIKE_VLEN := 128
