@@ -198,18 +198,19 @@ module grt_map_checker
       walk_entry[e] |-> int'(recover_map_walk_wk[e].dest.old_tag) < (1 << StoreBits));
   end
 
-  // Copy on flush and restore
+  // Copy the committed map on a flush
   a_flush_copy :
   assert property (@(posedge clk_i) disable iff (reset_active)
     recover_map_flush_r2 |=> speculative_map_q == $past(
       committed_map_q
   ));
 
-  // Restore the map after the branch's slot exactly
+  // Restore only written checkpoints
   a_restore_written :
   assert property (@(posedge clk_i) disable iff (reset_active)
     recover_map_restore_ex.valid |-> shadow_valid_q[recover_map_restore_ex.checkpoint]);
 
+  // Restore the map after the branch's slot exactly
   a_restore_copy :
   assert property (@(posedge clk_i) disable iff (reset_active)
     recover_map_restore_ex.valid && !recover_map_flush_r2
