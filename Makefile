@@ -63,6 +63,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
 .PHONY: pnr pnr-run gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
+.PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-formal_sim synth-run sta sta-check sta-run
 
 all: ci
@@ -454,7 +455,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls
+	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -546,3 +547,54 @@ formal-deep-proof.%:
 formal-deep-bug.%:
 	@$(CHECK) formal_deep formal.$*.test_bug --timeout $(FORMAL_DEEP_TIMEOUT) -- \
 	  $(ROOT)/dv/formal/grt_formal.sh bug $*
+
+# Murphi models of the scheduler's replay rules, outside CI
+# Every model runs as written and once per deliberate fault, in a copy under build/model whose Fault
+# constant is set. A copy passes only when its verifier fails with the message given for the fault.
+MODELS := replay pipe
+replay_FAULTS := arrival_cancel:1 skid_cancel:2 flush_older:3
+replay_arrival_cancel_EXPECT := vector bit held past its mask cycle
+replay_skid_cancel_EXPECT := vector bit held past its mask cycle
+replay_flush_older_EXPECT := deadlock
+pipe_FAULTS := bus_cancel:1 execution_confirm:2 divide_reservation:3
+pipe_bus_cancel_EXPECT := vector bit held past its mask cycle
+pipe_execution_confirm_EXPECT := vector bit held past its mask cycle
+pipe_divide_reservation_EXPECT := two (broadcasts|results) on one writeback port
+MODEL_TIMEOUT ?= 300
+MODEL_THREADS ?= 2
+RUMUR := rumur --threads $(MODEL_THREADS)
+MODEL_CC := cc -O2 -mcx16
+MODEL_CHECKS = $(foreach model,$(MODELS),model-run.$(model) \
+  $(foreach fault,$($(model)_FAULTS),model-fault.$(model).$(firstword $(subst :, ,$(fault)))))
+
+model:
+	@rm -rf build/results/model
+	@command -v rumur > /dev/null || echo "rumur not found, install it with apt-get install -y rumur"
+	@$(SUBMAKE) $(MODEL_CHECKS)
+	@$(SUMMARY) model > build/logs/model.summary; status=$$?; sed 's/^model: //' build/logs/model.summary; exit $$status
+
+# Generate and compile one verifier, given the model, the fault name and the Fault value
+# A failed build removes the binary, so its check fails as not built.
+model_build = mkdir -p build/model build/logs; echo "BUILD  model $(2)"; \
+  { sed 's/^  Fault: 0;$$/  Fault: $(3);/' dv/model/grt_sched_$(1).m > build/model/$(2).m && \
+    grep -q '^  Fault: $(3);$$' build/model/$(2).m && \
+    $(RUMUR) --output build/model/$(2).c build/model/$(2).m && \
+    $(MODEL_CC) -o build/model/$(2) build/model/$(2).c -lpthread; } > build/logs/build.model.$(2).log 2>&1 \
+  || { rm -f build/model/$(2); echo "FAIL   build of model $(2), see build/logs/build.model.$(2).log"; }
+
+# Print the first failure and the size and time of a run from its log
+model_report = { grep -m 1 -E 'failed|deadlock|liveness .*(violated|fail)' build/logs/model.$(1).log; \
+  grep -m 1 -E '^[[:space:]]*[0-9]+ states, ' build/logs/model.$(1).log; } | sed 's/^[[:space:]]*/       /'
+
+model-run.%:
+	@$(call model_build,$*,$*,0)
+	@$(CHECK) model model.$* --expect '^[[:space:]]*No error found' --timeout $(MODEL_TIMEOUT) -- build/model/$*
+	@$(call model_report,$*)
+
+model-fault.%: MODEL = $(firstword $(subst ., ,$*))
+model-fault.%: FAULT = $(word 2,$(subst ., ,$*))
+model-fault.%:
+	@$(call model_build,$(MODEL),$(MODEL)_$(FAULT),$(word 2,$(subst :, ,$(filter $(FAULT):%,$($(MODEL)_FAULTS)))))
+	@$(CHECK) model model.$*.fault --expect '$($(MODEL)_$(FAULT)_EXPECT)' --timeout $(MODEL_TIMEOUT) -- \
+	  sh -c 'test -x "$$1" && ! "$$1"' sh build/model/$(MODEL)_$(FAULT)
+	@$(call model_report,$*.fault)
