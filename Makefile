@@ -554,11 +554,11 @@ formal-deep-bug.%:
 MODELS := replay pipe
 replay_FAULTS := arrival_cancel:1 skid_cancel:2 flush_older:3
 replay_arrival_cancel_EXPECT := vector bit held past its mask cycle
-replay_skid_cancel_EXPECT := vector bit held past its mask cycle
-replay_flush_older_EXPECT := deadlock
-pipe_FAULTS := bus_cancel:1 execution_confirm:2 divide_reservation:3
+replay_skid_cancel_EXPECT := completed micro-op consumed a cancelled value
+replay_flush_older_EXPECT := liveness property .every micro-op completes or is squashed. violated
+pipe_FAULTS := bus_cancel:1 divider_confirm:2 divide_reservation:3
 pipe_bus_cancel_EXPECT := vector bit held past its mask cycle
-pipe_execution_confirm_EXPECT := vector bit held past its mask cycle
+pipe_divider_confirm_EXPECT := vector bit held past its mask cycle
 pipe_divide_reservation_EXPECT := two (broadcasts|results) on one writeback port
 MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2

@@ -16,8 +16,8 @@ const
   MemEntries: 2;
   AluEntries: 2;
   QueueWrites: 2;
-  MaxGroup: 2;
-  Recoveries: 1;
+  MaxGroup: 3;
+  Recoveries: 2;
   NumShapes: 4;
   IntBus: 0;
   FpBus: 1;
@@ -107,6 +107,18 @@ var
   budget: budget_t;
   completed: array [op_t] of boolean;
   result_real: array [op_t] of boolean;
+
+  -- Derived from the state above after every cycle, to keep the rule guards cheap
+  quiet: boolean;
+  status_due: boolean;
+  notice_allowed: boolean;
+  done_prefix: count_t;
+  done_prefix_hit: count_t;
+
+  -- Memory inputs of the coming cycle, chosen in a step of their own to keep the rule count low
+  memory_chosen: boolean;
+  chosen_status: status_t;
+  chosen_fill: array [fill_t] of boolean;
 
 -- Vector helpers
 
@@ -234,6 +246,9 @@ begin
   end;
   next_op := 0;
   budget := Recoveries;
+  memory_chosen := false;
+  undefine chosen_status;
+  undefine chosen_fill;
 end;
 
 -- What the environment may do in a cycle
@@ -253,11 +268,6 @@ begin
   return Survives(load_pipe[StatusStage].valid, load_pipe[StatusStage].vector);
 end;
 
-function NoticeAllowed(): boolean;
-begin
-  return Survives(divider.valid, divider.vector);
-end;
-
 function MissFill(status: status_t): fill_t;
 begin
   if status = MissFill0 then return 0; else return 1; end;
@@ -268,7 +278,7 @@ begin
   return status = MissFill0 | status = MissFill1;
 end;
 
-function DoneBy(u: op_t; status: status_t): boolean;
+function DoneNow(u: op_t; hit: boolean): boolean;
 begin
   return completed[u]
     | (Survives(issue_stage.valid, issue_stage.vector) & issue_stage.op = u
@@ -276,24 +286,23 @@ begin
     | (Survives(convert_stage.valid, convert_stage.vector) & convert_stage.op = u)
     | (Survives(divide_pipe[WbNotice].valid, divide_pipe[WbNotice].vector)
        & divide_pipe[WbNotice].op = u)
-    | (StatusDue() & load_pipe[StatusStage].op = u & status = Hit);
+    | (hit & StatusDue() & load_pipe[StatusStage].op = u);
 end;
 
-function Legal(group: group_t; status: status_t; fill0: boolean; fill1: boolean;
-               notice: boolean; flush: op_or_none_t): boolean;
+function MemoryLegal(status: status_t; fill0: boolean; fill1: boolean): boolean;
 begin
-  if next_op + group > NumOps then return false; end;
-  if StatusDue() != (status != NoStatus) then return false; end;
-  if fill0 & !(fill_pending[0] | status = MissFill0) then return false; end;
-  if fill1 & !(fill_pending[1] | status = MissFill1) then return false; end;
-  if notice & !NoticeAllowed() then return false; end;
-  if flush != NumOps then
-    if budget = 0 then return false; end;
-    for older := 0 to flush do
-      if !DoneBy(older, status) then return false; end;
-    end;
-  end;
-  return true;
+  return status_due = (status != NoStatus)
+    & (!fill0 | fill_pending[0] | status = MissFill0)
+    & (!fill1 | fill_pending[1] | status = MissFill1);
+end;
+
+function ClockLegal(group: group_t; notice: boolean; flush: op_or_none_t): boolean;
+begin
+  return next_op + group <= NumOps
+    & (!notice | notice_allowed)
+    & (flush = NumOps
+       | (budget > 0 & (chosen_status = Hit -> flush < done_prefix_hit)
+          & (chosen_status != Hit -> flush < done_prefix)));
 end;
 
 function Quiet(): boolean;
@@ -307,6 +316,26 @@ begin
     & (forall fill: fill_t do !fill_pending[fill] end);
 end;
 
+procedure Derive();
+var
+  prefix: boolean;
+  prefix_hit: boolean;
+begin
+  quiet := Quiet();
+  status_due := StatusDue();
+  notice_allowed := Survives(divider.valid, divider.vector);
+  done_prefix := 0;
+  done_prefix_hit := 0;
+  prefix := true;
+  prefix_hit := true;
+  for u: op_t do
+    prefix := prefix & DoneNow(u, false);
+    prefix_hit := prefix_hit & DoneNow(u, true);
+    if prefix then done_prefix := done_prefix + 1; end;
+    if prefix_hit then done_prefix_hit := done_prefix_hit + 1; end;
+  end;
+end;
+
 -- Mask helpers
 
 procedure MaskExec(var stage: exec_t; cancel: boolean; confirm: boolean);
@@ -314,7 +343,7 @@ begin
   if stage.valid & stage.vector[MaskStage] then
     if cancel then
       Drop(stage);
-    elsif confirm & Fault != 2 then
+    elsif confirm then
       stage.vector[MaskStage] := false;
     end;
   end;
@@ -446,9 +475,10 @@ begin
   end;
   cover "cancel drops a two-cycle broadcast in its bus cycle"
     cancel & convert_pending.valid & convert_pending.vector[MaskStage];
-  MaskExec(issue_stage, cancel, confirm);
+  MaskExec(issue_stage, cancel,
+           confirm & !(Fault = 2 & issue_stage.valid & program[issue_stage.op].class = Divide));
   MaskExec(convert_stage, cancel, confirm);
-  MaskExec(divider, cancel, confirm);
+  MaskExec(divider, cancel, confirm & Fault != 2);
   for stage: notice_stage_t do
     MaskExec(divide_pipe[stage], cancel, confirm);
   end;
@@ -758,6 +788,8 @@ begin
     end;
   end;
 
+  cover "full queue holds a micro-op in the skid buffer" !writing;
+
   -- Register the presented group and allocate its tags
   for k := 0 to MaxGroup - 1 do
     if k < group then
@@ -896,6 +928,8 @@ begin
       RotateBroadcast(delay_line[b][d]);
     end;
   end;
+
+  Derive();
 end;
 
 -- Rules
@@ -904,24 +938,40 @@ ruleset choice: shape_t do
   startstate "program"
   begin
     Reset(choice);
+    Derive();
   end;
 end;
 
-ruleset group: group_t; status: status_t; fill0: boolean; fill1: boolean;
-        notice: boolean; flush: op_or_none_t do
-  rule "cycle"
-    !Quiet() & Legal(group, status, fill0, fill1, notice, flush)
+ruleset status: status_t; fill0: boolean; fill1: boolean do
+  rule "memory"
+    !quiet & !memory_chosen & MemoryLegal(status, fill0, fill1)
   ==>
   begin
-    Cycle(group, status, fill0, fill1, notice, flush);
+    memory_chosen := true;
+    chosen_status := status;
+    chosen_fill[0] := fill0;
+    chosen_fill[1] := fill1;
+  end;
+end;
+
+ruleset group: group_t; notice: boolean; flush: op_or_none_t do
+  rule "cycle"
+    memory_chosen & ClockLegal(group, notice, flush)
+  ==>
+  begin
+    Cycle(group, chosen_status, chosen_fill[0], chosen_fill[1], notice, flush);
+    memory_chosen := false;
+    undefine chosen_status;
+    undefine chosen_fill;
   end;
 end;
 
 rule "restart"
-  Quiet()
+  quiet
 ==>
 begin
   Reset(shape);
+  Derive();
 end;
 
 -- Properties

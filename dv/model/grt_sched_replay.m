@@ -15,8 +15,8 @@ const
   MemEntries: 2;
   AluEntries: 2;
   QueueWrites: 2;
-  MaxGroup: 2;
-  Recoveries: 1;
+  MaxGroup: 3;
+  Recoveries: 2;
   NumShapes: 3;
   AluBus: 0;
   LoadBus: 1;
@@ -96,6 +96,18 @@ var
   budget: budget_t;
   completed: array [op_t] of boolean;
   result_real: array [op_t] of boolean;
+
+  -- Derived from the state above after every cycle, to keep the rule guards cheap
+  quiet: boolean;
+  status_due: boolean;
+  branch_resolves: boolean;
+  done_prefix: count_t;
+  done_prefix_hit: count_t;
+
+  -- Memory inputs of the coming cycle, chosen in a step of their own to keep the rule count low
+  memory_chosen: boolean;
+  chosen_status: status_t;
+  chosen_fill: array [fill_t] of boolean;
 
 -- Vector helpers
 
@@ -197,6 +209,9 @@ begin
   end;
   next_op := 0;
   budget := Recoveries;
+  memory_chosen := false;
+  undefine chosen_status;
+  undefine chosen_fill;
 end;
 
 -- What the environment may do in a cycle
@@ -231,30 +246,27 @@ begin
   return status = MissFill0 | status = MissFill1;
 end;
 
-function DoneBy(u: op_t; status: status_t): boolean;
+function DoneNow(u: op_t; hit: boolean): boolean;
 begin
   return completed[u]
     | (AluWriteback() & alu_stage.op = u)
-    | (StatusDue() & load_pipe[StatusStage].op = u & status = Hit);
+    | (hit & StatusDue() & load_pipe[StatusStage].op = u);
 end;
 
-function Legal(group: group_t; status: status_t; fill0: boolean; fill1: boolean;
-               redirect: boolean; flush: op_or_none_t): boolean;
+function MemoryLegal(status: status_t; fill0: boolean; fill1: boolean): boolean;
 begin
-  if next_op + group > NumOps then return false; end;
-  if StatusDue() != (status != NoStatus) then return false; end;
-  if fill0 & !(fill_pending[0] | status = MissFill0) then return false; end;
-  if fill1 & !(fill_pending[1] | status = MissFill1) then return false; end;
-  if redirect & !(budget > 0 & AluWriteback() & program[alu_stage.op].class = Branch) then
-    return false;
-  end;
-  if flush != NumOps then
-    if budget = 0 then return false; end;
-    for older := 0 to flush do
-      if !DoneBy(older, status) then return false; end;
-    end;
-  end;
-  return true;
+  return status_due = (status != NoStatus)
+    & (!fill0 | fill_pending[0] | status = MissFill0)
+    & (!fill1 | fill_pending[1] | status = MissFill1);
+end;
+
+function ClockLegal(group: group_t; redirect: boolean; flush: op_or_none_t): boolean;
+begin
+  return next_op + group <= NumOps
+    & (!redirect | (budget > 0 & branch_resolves))
+    & (flush = NumOps
+       | (budget > 0 & (chosen_status = Hit -> flush < done_prefix_hit)
+          & (chosen_status != Hit -> flush < done_prefix)));
 end;
 
 function Quiet(): boolean;
@@ -267,6 +279,26 @@ begin
     & (forall fill: fill_t do !fill_pending[fill] end);
 end;
 
+procedure Derive();
+var
+  prefix: boolean;
+  prefix_hit: boolean;
+begin
+  quiet := Quiet();
+  status_due := StatusDue();
+  branch_resolves := AluWriteback() & program[alu_stage.op].class = Branch;
+  done_prefix := 0;
+  done_prefix_hit := 0;
+  prefix := true;
+  prefix_hit := true;
+  for u: op_t do
+    prefix := prefix & DoneNow(u, false);
+    prefix_hit := prefix_hit & DoneNow(u, true);
+    if prefix then done_prefix := done_prefix + 1; end;
+    if prefix_hit then done_prefix_hit := done_prefix_hit + 1; end;
+  end;
+end;
+
 -- One clock cycle
 
 procedure Cycle(group: group_t; status: status_t; fill0: boolean; fill1: boolean;
@@ -275,6 +307,7 @@ var
   cancel: boolean;
   confirm: boolean;
   arrival_line: delay_line_t;
+  unmasked_line: delay_line_t;
   bus: array [bus_t] of broadcast_t;
   wakeup: array [op_t] of boolean;
   fills: array [fill_t] of boolean;
@@ -310,16 +343,16 @@ begin
   end;
 
   -- Keep the unmasked delay line for the faulty arrival match
+  unmasked_line := delay_line;
   arrival_line := delay_line;
 
   -- Apply the masks to buffered and queued sources
   for v: op_t do
-    if (entry[v].location = Queued
-        | (entry[v].location = Buffered & Fault != 2)) then
+    if entry[v].location = Queued | entry[v].location = Buffered then
       for i: source_index_t do
         if entry[v].source[i].ready then
           if entry[v].source[i].vector[MaskStage] then
-            if cancel then
+            if cancel & !(Fault = 2 & entry[v].location = Buffered) then
               cover "cancel takes ready from a buffered source" entry[v].location = Buffered;
               cover "cancel returns an issued entry" entry[v].issued;
               entry[v].source[i].ready := false;
@@ -327,7 +360,7 @@ begin
               if entry[v].issued then
                 entry[v].issued := false;
               end;
-            elsif confirm then
+            elsif confirm | cancel then
               entry[v].source[i].vector[MaskStage] := false;
             end;
           end;
@@ -552,6 +585,10 @@ begin
           cover "refetched source ready from the rename block" budget < Recoveries;
           arrival[u].source[i].ready := true;
         else
+          cover "arrival in a cancel cycle finds its producer dropped"
+            cancel & exists b: bus_t do exists d: delay_t do
+              unmasked_line[b][d].valid & unmasked_line[b][d].op = p
+              & unmasked_line[b][d].vector[MaskStage] end end;
           matched := false;
           for b: bus_t do
             if bus[b].valid & bus[b].op = p then
@@ -624,6 +661,8 @@ begin
       end;
     end;
   end;
+
+  cover "full queue holds a micro-op in the skid buffer" !writing;
 
   -- Register the presented group and allocate its tags
   for k := 0 to MaxGroup - 1 do
@@ -745,6 +784,8 @@ begin
       end;
     end;
   end;
+
+  Derive();
 end;
 
 -- Rules
@@ -753,24 +794,40 @@ ruleset choice: shape_t do
   startstate "program"
   begin
     Reset(choice);
+    Derive();
   end;
 end;
 
-ruleset group: group_t; status: status_t; fill0: boolean; fill1: boolean;
-        redirect: boolean; flush: op_or_none_t do
-  rule "cycle"
-    !Quiet() & Legal(group, status, fill0, fill1, redirect, flush)
+ruleset status: status_t; fill0: boolean; fill1: boolean do
+  rule "memory"
+    !quiet & !memory_chosen & MemoryLegal(status, fill0, fill1)
   ==>
   begin
-    Cycle(group, status, fill0, fill1, redirect, flush);
+    memory_chosen := true;
+    chosen_status := status;
+    chosen_fill[0] := fill0;
+    chosen_fill[1] := fill1;
+  end;
+end;
+
+ruleset group: group_t; redirect: boolean; flush: op_or_none_t do
+  rule "cycle"
+    memory_chosen & ClockLegal(group, redirect, flush)
+  ==>
+  begin
+    Cycle(group, chosen_status, chosen_fill[0], chosen_fill[1], redirect, flush);
+    memory_chosen := false;
+    undefine chosen_status;
+    undefine chosen_fill;
   end;
 end;
 
 rule "restart"
-  Quiet()
+  quiet
 ==>
 begin
   Reset(shape);
+  Derive();
 end;
 
 -- Properties
