@@ -552,14 +552,16 @@ formal-deep-bug.%:
 # Every model runs as written and once per deliberate fault, in a copy under build/model whose Fault
 # constant is set. A copy passes only when its verifier fails with the message given for the fault.
 MODELS := replay pipe
-replay_FAULTS := arrival_cancel:1 skid_cancel:2 flush_older:3
+replay_FAULTS := arrival_cancel:1 skid_cancel:2 flush_older:3 redirect_line:4
 replay_arrival_cancel_EXPECT := vector bit held past its mask cycle
 replay_skid_cancel_EXPECT := completed micro-op consumed a cancelled value
 replay_flush_older_EXPECT := liveness property .every micro-op completes or is squashed. violated
-pipe_FAULTS := bus_cancel:1 divider_confirm:2 divide_reservation:3
+replay_redirect_line_EXPECT := confirmed wakeup for a value that is not real
+pipe_FAULTS := bus_cancel:1 divider_confirm:2 divide_reservation:3 flush_record:4
 pipe_bus_cancel_EXPECT := vector bit held past its mask cycle
 pipe_divider_confirm_EXPECT := vector bit held past its mask cycle
 pipe_divide_reservation_EXPECT := two (broadcasts|results) on one writeback port
+pipe_flush_record_EXPECT := invariant .divider record and divider agree. failed
 MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
 RUMUR := rumur --threads $(MODEL_THREADS)

@@ -60,7 +60,7 @@ This is the earliest reuse that a squash allows.
    * - Model
      - Programs (producers in parentheses)
    * - ``replay``
-     - load, alu (0), load (1), alu (2, 1); load, load, branch (0), alu (1, 0); alu, load (0), alu (1), alu (0)
+     - load, alu (0), load (1), alu (2, 1); load, load, branch (0), alu (1, 0); alu, load (0), alu (1), alu (0); load, load (0), alu (1), branch (1, 0)
    * - ``pipe``
      - load, divide (0), load, alu; load, int-to-FP (0), alu (1), divide (2); alu, load (0), divide (1), alu (2, 0); divide, load, divide (1), alu (0)
 
@@ -127,11 +127,13 @@ Checks
      - Two micro-ops used int WB3 or its broadcast bus in one cycle.
    * - ``notice without a matching divider record``, ``divide issued to a busy divider``
      - The divider took a notice or a divide that its state does not expect.
+   * - ``divider record and divider agree``
+     - Invariant. A valid divider record has its divide on the issue output or in the divider.
    * - ``every micro-op completes or is squashed``
      - Liveness. From every state the model reaches, a state in which every micro-op of the program has completed must still be reachable, which fails on any hang.
 
 Every message or event that a state does not expect is one of these errors.
-Each model also has cover points for the cases it must reach, for example a group presented in a cancel cycle, a fill in the status cycle, two loads waiting for one fill, a full queue that holds a micro-op in the skid buffer, a flush that keeps an older delay-line entry, a two-cycle broadcast dropped in its own bus cycle and a divide held back by the busy divider.
+Each model also has cover points for the cases it must reach, for example a group presented in a cancel cycle, a load dropped from its slot by a cancel, a fill in the status cycle, two loads waiting for one fill, a full queue that holds a micro-op in the skid buffer, a flush that keeps an older delay-line entry, a two-cycle broadcast dropped in its own bus cycle and a divide held back by the busy divider.
 Rumur reports a cover point that is never hit as an error, so the model passes only when all of them are reached.
 
 Scaling and omissions
@@ -185,45 +187,55 @@ Most of each run's time goes into the liveness check, and the compile of each ve
      - Time
      - Result
    * - ``replay``
-     - 67,411
-     - 163,418
+     - 76,171
+     - 185,113
      - 17 s
      - no error
    * - ``replay`` fault ``arrival_cancel``
-     - 1,106
-     - 1,478
+     - 943
+     - 1,333
      - under 1 s
      - vector bit held past its mask cycle
    * - ``replay`` fault ``skid_cancel``
-     - 3,272
-     - 5,411
+     - 3,585
+     - 5,592
      - under 1 s
      - completed micro-op consumed a cancelled value
    * - ``replay`` fault ``flush_older``
-     - 69,314
-     - 167,351
-     - 15 s
+     - 78,182
+     - 189,247
+     - 18 s
      - liveness violated
+   * - ``replay`` fault ``redirect_line``
+     - 8,259
+     - 17,940
+     - 1 s
+     - confirmed wakeup for a value that is not real
    * - ``pipe``
      - 107,777
      - 260,164
-     - 21 s
+     - 26 s
      - no error
    * - ``pipe`` fault ``bus_cancel``
-     - 2,180
-     - 2,888
+     - 2,709
+     - 3,805
      - under 1 s
      - vector bit held past its mask cycle
    * - ``pipe`` fault ``divider_confirm``
-     - 1,739
-     - 2,306
+     - 2,544
+     - 3,304
      - under 1 s
      - vector bit held past its mask cycle
    * - ``pipe`` fault ``divide_reservation``
-     - 7,146
-     - 13,085
+     - 6,918
+     - 13,989
      - 1 s
      - two broadcasts on one writeback port
+   * - ``pipe`` fault ``flush_record``
+     - 832
+     - 1,095
+     - under 1 s
+     - invariant divider record and divider agree
 
 Counterexamples and directed tests
 ----------------------------------
@@ -266,7 +278,7 @@ Flush with an older delay-line entry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Fault ``flush_older`` drops every delay-line entry on a flush, including those of micro-ops older than the excepting one.
-Rumur's counterexample took a flush of L0 and then the flush below, and the first flush is not needed.
+Rumur's counterexample took a flush of L0 and then the flush below. With one recovery per program the model gives the test below directly.
 
 Stimulus
    1. Cycle 0: present L0. Cycle 1: present L1, a second load, which is selected in 3 and broadcasts in 6.
@@ -323,3 +335,33 @@ Expected outcome
    A3 is written into the queue at the end of 9 and could be selected in 10, but its writeback slot 11 is reserved, so it is selected in 11 and writes back in 12. D1 broadcasts in 10 and writes back in 11.
 
    With the fault, A3 is selected in 10, and it broadcasts on int WB3's bus in the same cycle as D1, a cycle before both would write back in 11.
+
+Wakeup of a micro-op squashed by a redirect
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fault ``redirect_line`` keeps the delay-line entries of the micro-ops that a redirect drops.
+
+Stimulus
+   1. Cycle 0: present L0. Cycle 1: present L1, a second load, which is selected in 3 and broadcasts in 6.
+   2. Cycle 4: present B2, a branch that reads L0. Cycle 5: present A3, an alu op that reads L1 and L0.
+   3. Cycle 6: L0 hits, and B2 is selected. Cycle 7: L1 hits, A3 is selected and broadcasts, and ``branch_sched_redirect`` names B2.
+
+Expected outcome
+   A3 is younger than B2, so its entry and its broadcast of cycle 7 are dropped at the end of 7 and no wakeup for A3's tag leaves in 10. A3 is presented again from cycle 8 and completes once.
+
+   With the fault, the wakeup for A3's tag leaves in 10 although A3 was squashed, and the tag may already belong to a new micro-op.
+
+Divider record after a flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fault ``flush_record`` keeps the divider record of a divide that a flush drops.
+
+Stimulus
+   1. Cycle 0: present L0. Cycle 4: present D1, a divide that reads L0. D1 takes L0's broadcast in 5.
+   2. Cycle 6: L0 hits and D1 is selected on I3. ``rob_sched_flush`` names L0 in the same cycle, its writeback slot.
+   3. Cycle 7: present L0 and D1 again.
+
+Expected outcome
+   The flush drops D1's entry, its issue and its divider record at the end of 6, so the divider is free in 7. The refetched D1 is selected after the refetched L0 broadcasts and completes.
+
+   With the fault, the record of the squashed D1 stays valid with no divide behind it, no notice ever clears it, and no divide is eligible again, so the refetched D1 never issues.

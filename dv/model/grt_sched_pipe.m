@@ -873,7 +873,7 @@ begin
     if convert_pending.valid & convert_pending.op >= squash_from then
       DropBroadcast(convert_pending);
     end;
-    if divide_record.valid & divide_record.op >= squash_from then
+    if divide_record.valid & divide_record.op >= squash_from & Fault != 4 then
       DropBroadcast(divide_record);
     end;
     for b: bus_t do

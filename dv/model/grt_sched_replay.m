@@ -17,7 +17,7 @@ const
   QueueWrites: 2;
   MaxGroup: 3;
   Recoveries: 2;
-  NumShapes: 3;
+  NumShapes: 4;
   AluBus: 0;
   LoadBus: 1;
 
@@ -173,6 +173,12 @@ begin
     SetOp(1, Load, 0, NumOps);
     SetOp(2, Alu, 1, NumOps);
     SetOp(3, Alu, 0, NumOps);
+  case 3:
+    -- Pointer chase, a load selected in the shadow of its address load
+    SetOp(0, Load, NumOps, NumOps);
+    SetOp(1, Load, 0, NumOps);
+    SetOp(2, Alu, 1, NumOps);
+    SetOp(3, Branch, 1, 0);
   end;
 end;
 
@@ -373,6 +379,7 @@ begin
   for stage: stage_t do
     if load_pipe[stage].valid & load_pipe[stage].vector[MaskStage] then
       if cancel then
+        cover "cancel drops a load from its slot" true;
         undefine load_pipe[stage];
         load_pipe[stage].valid := false;
       elsif confirm then
@@ -733,13 +740,15 @@ begin
     for b: bus_t do
       for d: delay_t do
         if delay_line[b][d].valid
-           & (delay_line[b][d].op >= squash_from | (Fault = 3 & flush != NumOps)) then
+           & ((delay_line[b][d].op >= squash_from & !(Fault = 4 & flush = NumOps))
+              | (Fault = 3 & flush != NumOps)) then
           undefine delay_line[b][d];
           delay_line[b][d].valid := false;
         end;
       end;
       if bus[b].valid
-         & (bus[b].op >= squash_from | (Fault = 3 & flush != NumOps)) then
+         & ((bus[b].op >= squash_from & !(Fault = 4 & flush = NumOps))
+            | (Fault = 3 & flush != NumOps)) then
         undefine bus[b];
         bus[b].valid := false;
       end;
