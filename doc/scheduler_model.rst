@@ -58,11 +58,32 @@ This is the earliest reuse that a squash allows.
    :header-rows: 1
 
    * - Model
-     - Programs (producers in parentheses)
+     - Program (producers in parentheses)
+     - Purpose
    * - ``replay``
-     - load, alu (0), load (1), alu (2, 1); load, load, branch (0), alu (1, 0); alu, load (0), alu (1), alu (0); load, load (0), alu (1), branch (1, 0)
+     - load, alu (0), load (1), alu (2, 1)
+     - load chain through an ALU op
+   * - ``replay``
+     - load, load, branch (0), alu (1, 0)
+     - two loads, a branch in the shadow of the first
+   * - ``replay``
+     - alu, load (0), alu (1), alu (0)
+     - an older result read again after a flush
+   * - ``replay``
+     - load, load (0), alu (1), branch (1, 0)
+     - pointer chase, a load selected in the shadow of its address load
    * - ``pipe``
-     - load, divide (0), load, alu; load, int-to-FP (0), alu (1), divide (2); alu, load (0), divide (1), alu (2, 0); divide, load, divide (1), alu (0)
+     - load, divide (0), load, alu
+     - divide in the shadow of a load whose slot is reused
+   * - ``pipe``
+     - load, int-to-FP (0), alu (1), divide (2)
+     - two-cycle broadcast in the cancel cycle
+   * - ``pipe``
+     - alu, load (0), divide (1), alu (2, 0)
+     - divide result read after a flush
+   * - ``pipe``
+     - divide, load, divide (1), alu (0)
+     - two divides, the second in the shadow of a load
 
 The state of the scheduler is kept as the RTL will keep it.
 
@@ -132,14 +153,16 @@ Checks
    * - ``every micro-op completes or is squashed``
      - Liveness. From every state the model reaches, a state in which every micro-op of the program has completed must still be reachable, which fails on any hang.
 
-Every message or event that a state does not expect is one of these errors.
+A broadcast, wakeup, notice or divide that the receiving state does not expect stops the run with one of these errors.
+A fill that no load waits for is ignored, as stated below.
 Each model also has cover points for the cases it must reach, for example a group presented in a cancel cycle, a load dropped from its slot by a cancel, a fill in the status cycle, two loads waiting for one fill, a full queue that holds a micro-op in the skid buffer, a flush that keeps an older delay-line entry, a two-cycle broadcast dropped in its own bus cycle and a divide held back by the busy divider.
 Rumur reports a cover point that is never hit as an error, so the model passes only when all of them are reached.
 
 Scaling and omissions
 ---------------------
 
-The models keep every timing of the scheduler: a load selected in cycle X broadcasts in X+3, gets its status in X+4 and its masks in X+5, and its slot is taken again by the load selected in X+6.
+The models keep every timing of the scheduler.
+A load selected in cycle X broadcasts in X+3, gets its status in X+4 and its masks in X+5, and its slot is taken again by the load selected in X+6.
 The shadow slots are therefore not scaled (S = 6 for the one load port).
 To keep the state count down, a vector bit is named by the age of its load in cycles rather than by the free-running slot counter, and every vector is rotated by one position per cycle.
 Because every vector is rotated together, this is the same as the counter, and it puts the mask of every cycle on one position.
@@ -147,7 +170,8 @@ Because every vector is rotated together, this is the same as the counter, and i
 The models leave out:
 
 * the second load port, the other ALU ports, the FP queues and the register domains (an ALU op that reads an int-to-FP result stands for an FP consumer)
-* stores, multiplies and FP arithmetic, whose fixed latencies behave like the two-cycle convert
+* stores, multiplies and FP arithmetic, since a pending broadcast of any fixed latency is masked like the two-cycle convert's
+* six of the eight fill identifiers (the two fill inputs per cycle are kept)
 * the handshake of ``sched_dispatch_ready`` and groups of more than three micro-ops
 * reset, which starts every run from an empty scheduler
 * the lap bit of the reorder-buffer index, since four micro-ops never wrap
