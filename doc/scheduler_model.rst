@@ -199,7 +199,7 @@ Results
 -------
 
 The real models found no counterexample in the timing rules.
-The table gives the figures of ``make model`` on the shared eight-core build machine with two threads.
+The table gives the figures of ``make model`` with Rumur 2025.02.02, on the shared eight-core build machine with two threads.
 Most of each run's time goes into the liveness check, and the compile of each verifier takes another 10 to 20 s.
 
 .. list-table::
@@ -213,53 +213,56 @@ Most of each run's time goes into the liveness check, and the compile of each ve
    * - ``replay``
      - 76,171
      - 185,113
-     - 17 s
+     - 18 s
      - no error
    * - ``replay`` fault ``arrival_cancel``
-     - 943
-     - 1,333
+     - 1,180
+     - 1,580
      - under 1 s
      - vector bit held past its mask cycle
    * - ``replay`` fault ``skid_cancel``
-     - 3,585
-     - 5,592
+     - 2,238
+     - 3,615
      - under 1 s
      - completed micro-op consumed a cancelled value
    * - ``replay`` fault ``flush_older``
      - 78,182
      - 189,247
-     - 18 s
+     - 19 s
      - liveness violated
    * - ``replay`` fault ``redirect_line``
-     - 8,259
-     - 17,940
+     - 9,173
+     - 20,290
      - 1 s
      - confirmed wakeup for a value that is not real
    * - ``pipe``
      - 107,777
      - 260,164
-     - 26 s
+     - 24 s
      - no error
    * - ``pipe`` fault ``bus_cancel``
-     - 2,709
-     - 3,805
+     - 2,558
+     - 3,457
      - under 1 s
      - vector bit held past its mask cycle
    * - ``pipe`` fault ``divider_confirm``
-     - 2,544
-     - 3,304
+     - 2,052
+     - 2,683
      - under 1 s
      - vector bit held past its mask cycle
    * - ``pipe`` fault ``divide_reservation``
-     - 6,918
-     - 13,989
-     - 1 s
+     - 6,428
+     - 11,112
+     - under 1 s
      - two broadcasts on one writeback port
    * - ``pipe`` fault ``flush_record``
-     - 832
-     - 1,095
+     - 675
+     - 860
      - under 1 s
      - invariant divider record and divider agree
+
+The state counts of the fault copies change from run to run, because the two threads reach the first error in a different order.
+The whole of ``make model`` took 3 min 33 s.
 
 Counterexamples and directed tests
 ----------------------------------

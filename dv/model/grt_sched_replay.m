@@ -94,6 +94,8 @@ var
   fill_pending: array [fill_t] of boolean;
   next_op: op_or_none_t;
   budget: budget_t;
+
+  -- Checker state, not part of the design
   completed: array [op_t] of boolean;
   result_real: array [op_t] of boolean;
 
