@@ -1,0 +1,302 @@
+// Issue scheduler shared definitions
+
+package grt_sched_pkg;
+
+  // Widths of the block
+  localparam int unsigned DispatchWidth = 6;
+  localparam int unsigned NumDomains = 2;
+  localparam int unsigned NumSources = 3;
+  localparam int unsigned TagBits = 8;
+  localparam int unsigned RobIndexBits = 8;
+
+  // Queues and ports, one queue per port
+  localparam int unsigned NumPorts = 8;
+  localparam int unsigned NumQueues = NumPorts;
+  localparam int unsigned QueueEntries = 16;
+  localparam int unsigned QueueWrites = 2;
+
+  // Writeback ports per domain, matching the rename block's wakeups
+  localparam int unsigned WbPorts = 6;
+  localparam int unsigned MaxFixedLatency = 4;
+  localparam int unsigned ReserveDepth = MaxFixedLatency + 1;
+
+  // Load shadow: status in X+4, masks applied in X+5, slot free for X+6
+  localparam int unsigned NumLoadPorts = 2;
+  localparam int unsigned ShadowSlots = 6;
+  localparam int unsigned SpecBits = NumLoadPorts * ShadowSlots;
+
+  // Confirmation delay: every bit of a broadcast resolves within three cycles
+  localparam int unsigned DelayStages = 3;
+
+  // Variable-latency units announce their result this many cycles ahead
+  localparam int unsigned NumDividers = 2;
+  localparam int unsigned WbNotice = 3;
+
+  // Fill identifiers of the load pipe
+  localparam int unsigned FillIds = 8;
+  localparam int unsigned FillPorts = 2;
+
+  // Derived widths
+  localparam int unsigned DomainBits = 2;
+  localparam int unsigned PortBits = $clog2(NumPorts);
+  localparam int unsigned EntryBits = $clog2(QueueEntries);
+  localparam int unsigned EntryCountBits = $clog2(QueueEntries + 1);
+  localparam int unsigned WbPortBits = $clog2(WbPorts);
+  localparam int unsigned SlotBits = $clog2(ShadowSlots);
+  localparam int unsigned FillIdBits = $clog2(FillIds);
+
+  typedef enum logic [DomainBits-1:0] {
+    GRT_SCHED_INT = 2'd0,
+    GRT_SCHED_FP  = 2'd1
+  } grt_sched_domain_e;
+
+  // Micro-op classes
+  typedef enum logic [3:0] {
+    GRT_CLASS_ALU    = 4'd0,
+    GRT_CLASS_BRANCH = 4'd1,
+    GRT_CLASS_MUL    = 4'd2,
+    GRT_CLASS_DIV    = 4'd3,
+    GRT_CLASS_I2F    = 4'd4,
+    GRT_CLASS_LOAD   = 4'd5,
+    GRT_CLASS_STORE  = 4'd6,
+    GRT_CLASS_FMA    = 4'd7,
+    GRT_CLASS_F2I    = 4'd8,
+    GRT_CLASS_F2F    = 4'd9,
+    GRT_CLASS_FDIV   = 4'd10
+  } grt_sched_class_e;
+
+  localparam int unsigned NumClasses = 11;
+
+  // Execution ports, which are also the queue numbers
+  typedef enum logic [PortBits-1:0] {
+    GRT_PORT_I0 = 3'd0,
+    GRT_PORT_I1 = 3'd1,
+    GRT_PORT_I2 = 3'd2,
+    GRT_PORT_I3 = 3'd3,
+    GRT_PORT_M0 = 3'd4,
+    GRT_PORT_M1 = 3'd5,
+    GRT_PORT_F0 = 3'd6,
+    GRT_PORT_F1 = 3'd7
+  } grt_sched_port_e;
+
+  // Load status kinds
+  typedef enum logic [1:0] {
+    GRT_LOAD_HIT   = 2'd0,
+    GRT_LOAD_MISS  = 2'd1,
+    GRT_LOAD_RETRY = 2'd2
+  } grt_load_kind_e;
+
+  typedef logic [TagBits-1:0] grt_sched_tag_t;
+  typedef logic [SpecBits-1:0] grt_spec_t;
+  typedef logic [FillIdBits-1:0] grt_fill_id_t;
+  typedef logic [SlotBits-1:0] grt_shadow_slot_t;
+  typedef logic [EntryCountBits-1:0] grt_entry_count_t;
+  typedef logic [NumClasses-1:0] grt_class_mask_t;
+  typedef logic [NumQueues-1:0] grt_queue_mask_t;
+
+  // Reorder-buffer index with its lap bit
+  typedef struct packed {
+    logic                    lap;
+    logic [RobIndexBits-1:0] index;
+  } grt_rob_t;
+
+  // ---------------------------------------------------------------------------
+  // Top-level port types
+
+  // Source operand as dispatch presents it
+  typedef struct packed {
+    logic              valid;
+    grt_sched_domain_e domain;
+    grt_sched_tag_t    tag;
+    logic              ready;
+  } grt_sched_src_t;
+
+  // Destination operand
+  typedef struct packed {
+    logic              valid;
+    grt_sched_domain_e domain;
+    grt_sched_tag_t    tag;
+  } grt_sched_dest_t;
+
+  // Micro-op at the dispatch port
+  typedef struct packed {
+    logic                            valid;
+    grt_rob_t                        rob;
+    grt_sched_class_e                op_class;
+    grt_sched_dest_t                 dest;
+    grt_sched_src_t [NumSources-1:0] src;
+  } grt_sched_uop_t;
+
+  // Source operand on an issue port, for the physical-file read
+  typedef struct packed {
+    logic              valid;
+    grt_sched_domain_e domain;
+    grt_sched_tag_t    tag;
+  } grt_issue_src_t;
+
+  // Micro-op on an issue port, one cycle after its select
+  typedef struct packed {
+    logic                            valid;
+    grt_rob_t                        rob;
+    grt_sched_class_e                op_class;
+    grt_sched_dest_t                 dest;
+    grt_issue_src_t [NumSources-1:0] src;
+    grt_spec_t                       spec;
+  } grt_sched_issue_t;
+
+  // Load status, for the load selected on the same port four cycles before
+  typedef struct packed {
+    logic           valid;
+    grt_load_kind_e kind;
+    grt_fill_id_t   fill_id;
+  } grt_load_status_t;
+
+  // Fill of one miss identifier
+  typedef struct packed {
+    logic         valid;
+    grt_fill_id_t fill_id;
+  } grt_fill_t;
+
+  // Result notice of a variable-latency unit, or a redirect or flush point
+  typedef struct packed {
+    logic     valid;
+    grt_rob_t rob;
+  } grt_rob_ref_t;
+
+  // Confirmed wakeup toward the rename block
+  typedef struct packed {
+    logic           valid;
+    grt_sched_tag_t tag;
+  } grt_sched_wakeup_t;
+
+  // ---------------------------------------------------------------------------
+  // Unit boundary types
+
+  // Broadcast of one writeback port, also one delay-line entry
+  typedef struct packed {
+    logic           valid;
+    grt_sched_tag_t tag;
+    grt_spec_t      spec;
+    grt_rob_t       rob;
+  } grt_bcast_t;
+
+  // Source operand held in the skid buffer and the queues
+  typedef struct packed {
+    logic              valid;
+    grt_sched_domain_e domain;
+    grt_sched_tag_t    tag;
+    logic              ready;
+    grt_spec_t         spec;
+  } grt_entry_src_t;
+
+  // Micro-op as dispatch writes it into a queue
+  typedef struct packed {
+    grt_rob_t                        rob;
+    grt_sched_class_e                op_class;
+    grt_sched_dest_t                 dest;
+    grt_entry_src_t [NumSources-1:0] src;
+  } grt_entry_t;
+
+  // One queue write port
+  typedef struct packed {
+    logic       valid;
+    grt_entry_t entry;
+  } grt_queue_write_t;
+
+  // Select of one queue in its select cycle, spec after the masks of that cycle
+  typedef struct packed {
+    logic             valid;
+    grt_rob_t         rob;
+    grt_sched_class_e op_class;
+    grt_sched_dest_t  dest;
+    grt_spec_t        spec;
+  } grt_select_t;
+
+  // Outcome of one load port's status, applied to the load's own entry in the mask cycle
+  typedef struct packed {
+    logic             valid;
+    grt_shadow_slot_t slot;
+    grt_load_kind_e   kind;
+    grt_fill_id_t     fill_id;
+    logic             filled;
+  } grt_load_result_t;
+
+  // Redirect and flush points of one cycle
+  typedef struct packed {
+    grt_rob_ref_t redirect;
+    grt_rob_ref_t flush;
+  } grt_squash_t;
+
+  // ---------------------------------------------------------------------------
+  // Tables and helpers
+
+  // True when a is younger than b in the reorder window
+  function automatic logic rob_younger(grt_rob_t a, grt_rob_t b);
+    return (a.lap == b.lap) ? (a.index > b.index) : (a.index < b.index);
+  endfunction
+
+  // True when a micro-op is dropped by the redirect or flush of this cycle
+  function automatic logic squashed(grt_rob_t rob, grt_squash_t squash);
+    return (squash.redirect.valid && rob_younger(rob, squash.redirect.rob))
+        || (squash.flush.valid && (rob == squash.flush.rob || rob_younger(rob, squash.flush.rob)));
+  endfunction
+
+  // Queues that may take a class
+  function automatic grt_queue_mask_t class_queues(grt_sched_class_e op_class);
+    unique case (op_class)
+      GRT_CLASS_ALU:    return 8'b0000_1111;
+      GRT_CLASS_BRANCH: return 8'b0000_0011;
+      GRT_CLASS_MUL:    return 8'b0000_0100;
+      GRT_CLASS_DIV:    return 8'b0000_1000;
+      GRT_CLASS_I2F:    return 8'b0000_1000;
+      GRT_CLASS_LOAD:   return 8'b0011_0000;
+      GRT_CLASS_STORE:  return 8'b0011_0000;
+      GRT_CLASS_FMA:    return 8'b1100_0000;
+      GRT_CLASS_F2I:    return 8'b0100_0000;
+      GRT_CLASS_F2F:    return 8'b1000_0000;
+      GRT_CLASS_FDIV:   return 8'b1000_0000;
+      default:          return '0;
+    endcase
+  endfunction
+
+  // Fixed latency from select to the first dependent select, zero for none or variable
+  function automatic int unsigned class_latency(grt_sched_class_e op_class);
+    unique case (op_class)
+      GRT_CLASS_ALU:    return 1;
+      GRT_CLASS_BRANCH: return 1;
+      GRT_CLASS_MUL:    return 3;
+      GRT_CLASS_I2F:    return 2;
+      GRT_CLASS_LOAD:   return 4;
+      GRT_CLASS_FMA:    return 4;
+      GRT_CLASS_F2I:    return 2;
+      GRT_CLASS_F2F:    return 2;
+      default:          return 0;
+    endcase
+  endfunction
+
+  // Classes that complete by notice, and the divider that serves each
+  function automatic logic class_variable(grt_sched_class_e op_class);
+    return op_class inside {GRT_CLASS_DIV, GRT_CLASS_FDIV};
+  endfunction
+
+  function automatic int unsigned class_divider(grt_sched_class_e op_class);
+    return (op_class == GRT_CLASS_FDIV) ? 1 : 0;
+  endfunction
+
+  // Writeback port of a result, by execution port, class and destination domain
+  function automatic int unsigned result_wb_port(grt_sched_port_e port, grt_sched_class_e op_class,
+                                                 grt_sched_domain_e domain);
+    unique case (port)
+      GRT_PORT_I0: return 0;
+      GRT_PORT_I1: return 1;
+      GRT_PORT_I2: return 2;
+      GRT_PORT_I3: return (op_class == GRT_CLASS_I2F) ? 4 : 3;
+      GRT_PORT_M0: return (domain == GRT_SCHED_FP) ? 2 : 4;
+      GRT_PORT_M1: return (domain == GRT_SCHED_FP) ? 3 : 5;
+      GRT_PORT_F0: return (op_class == GRT_CLASS_F2I) ? 3 : 0;
+      GRT_PORT_F1: return (op_class == GRT_CLASS_FDIV) ? 5 : 1;
+      default:     return 0;
+    endcase
+  endfunction
+
+endpackage
