@@ -30,6 +30,11 @@ FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 BUSY_TESTS := random wakeup_alloc bypass reset
 FORMAL_SIM_TESTS := random
+# Tests of the issue scheduler's testbench
+SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_hit dir_miss_tree dir_pointer_miss \
+  dir_retry dir_fill_status dir_shared_fill dir_redirect_shadow dir_flush_delay dir_full_queue dir_five_loads \
+  dir_arrival_cancel dir_reset_dispatch random_mix random_load random_squash random_full random_fp random_reset \
+  perf_issue perf_chain perf_load
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
@@ -52,10 +57,13 @@ SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 
 LINT_BUILDS := scalar small checkers vector
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
-  $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
+  $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(FORMAL_SIM_TESTS:%=formal_sim.%) $(SCHED_TESTS:%=sched.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
+
+# Scheduler replay of every integer and FP program, and its throughput on each
+SCHED_REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(case) sched_replay_perf.$(case))
 
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
@@ -64,6 +72,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: pnr pnr-run gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-formal_sim synth-run sta sta-check sta-run
+.PHONY: build-sched_tb
 
 all: ci
 
@@ -126,6 +135,12 @@ build-busy:
 build-formal_sim:
 	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
 
+# The scheduler's bound checkers join the build once their file list exists
+SCHED_FILES = -f rtl/sched/grt_sched.f $(if $(wildcard rtl/sched/grt_sched_checkers.f),-f rtl/sched/grt_sched_checkers.f)
+
+build-sched_tb:
+	@$(call build,sched_tb,grt_sched_tb,$(SCHED_FILES) -f dv/sched/tb.f)
+
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
   $(CHECK) test $(1) --expect '^PASS $(3) seed $(or $(SEED),[0-9]+)( |$$)' --timeout $(TEST_TIMEOUT) -- \
@@ -134,7 +149,8 @@ run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
 
 test:
 	@rm -rf build/results/test
-	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%)
+	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%) \
+	  $(SCHED_REPLAY_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
 test-tb.%: build-tb
@@ -192,6 +208,16 @@ REPLAY_INT_RUNS = $(CASES_INT:%=test-replay_perf.%)
 test-replay_perf.int: $$(REPLAY_INT_RUNS)
 	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log)
 	@sed 's/^/       /' build/logs/replay_perf.int.log
+
+test-sched.%: build-sched_tb
+	@$(call run_test,sched.$*,build/sched_tb/grt_sched_tb,$*)
+
+test-sched_replay.%: build-sched_tb case-trace.%
+	@$(call run_test,sched_replay.$*,build/sched_tb/grt_sched_tb,replay) +trace_file=build/cases/$*.trace
+
+test-sched_replay_perf.%: build-sched_tb case-trace.%
+	@$(call run_test,sched_replay_perf.$*,build/sched_tb/grt_sched_tb,replay_perf) +trace_file=build/cases/$*.trace
+	@grep -h '^\[[0-9]*\] throughput' build/logs/sched_replay_perf.$*.log | sed 's/^/       /' || true
 
 test-formal_sim.%: build-formal_sim
 	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
@@ -454,7 +480,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -465,7 +491,7 @@ COVERAGE_DATA := build/coverage/data
 COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
-coverage_scalar_CHECKS := $(filter-out tbv.%,$(TEST_CHECKS))
+coverage_scalar_CHECKS := $(filter-out tbv.% sched.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
 COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))
