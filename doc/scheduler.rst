@@ -1,0 +1,681 @@
+Gorget-RAT issue scheduler
+==========================
+
+The issue scheduler ``grt_sched`` takes renamed micro-ops from your dispatch stage, holds them in eight issue queues until their operands can be bypassed, and issues at most one micro-op per execution port per cycle.
+Wakeups are timed by the latency of the producer, so a dependent is selected in the first cycle in which its operand can reach it.
+Loads wake their dependents on the assumption that they hit.
+A load that misses or must retry cancels every micro-op issued on that assumption, and the cancelled micro-ops and the load itself issue again from their queues.
+
+Every broadcast is held in a short delay line until every load it depends on has resolved, and only then leaves on ``sched_rename_wakeup_dl``.
+These confirmed wakeups feed the rename block's wakeup input, so the ready bits that dispatch presents never have to be taken back.
+
+The block has its own package ``grt_sched_pkg`` and depends on no other RTL of the project.
+All ports are synchronous to ``clk_i``.
+The reset ``rst_ni`` is active low and asserted asynchronously, and it must be released synchronously to ``clk_i``.
+Software sees no register of this block.
+
+Cycle numbers in this document are absolute clock cycles.
+A value "in cycle *c*" is on a wire during *c*, and state written "at the end of *c*" is visible from *c* + 1.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Meaning
+   * - ``DispatchWidth``
+     - 6
+     - micro-ops per dispatch group, slot 0 oldest
+   * - ``NumSources``
+     - 3
+     - source operands per micro-op
+   * - ``TagBits``
+     - 8
+     - physical tag width in both domains
+   * - ``RobIndexBits``
+     - 8
+     - reorder-buffer index, with a lap bit above it (9 bits in all)
+   * - ``NumPorts``, ``NumQueues``
+     - 8
+     - execution ports, one queue each
+   * - ``QueueEntries``
+     - 16
+     - entries per queue
+   * - ``QueueWrites``
+     - 2
+     - writes per queue per cycle
+   * - ``WbPorts``
+     - 6
+     - writeback ports per domain
+   * - ``ShadowSlots``
+     - 6
+     - shadow slots per load port (S)
+   * - ``SpecBits``
+     - 12
+     - speculation vector width, bit *p* · 6 + *k* for load port *p* and slot *k*
+   * - ``DelayStages``
+     - 3
+     - stages of the confirmation delay line (D)
+   * - ``NumDividers``
+     - 2
+     - unpipelined dividers, 0 integer (on I3) and 1 floating point (on F1)
+   * - ``WbNotice``
+     - 3
+     - cycles from a divider's notice to its writeback slot
+   * - ``FillIds``, ``FillPorts``
+     - 8, 2
+     - miss fill identifiers and fill inputs per cycle
+
+The scalar build has two domains, integer (``GRT_SCHED_INT``, 0) and floating point (``GRT_SCHED_FP``, 1).
+
+Execution ports and classes
+---------------------------
+
+Each micro-op carries a class, which names its eligible queues, its latency and its writeback port.
+The latency *L* is counted from select to the first cycle in which a dependent can be selected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Queues
+     - Latency *L*
+     - Sources
+     - Writeback port
+   * - ``GRT_CLASS_ALU``
+     - ALU0, ALU1, ALU2, ALU3
+     - 1
+     - integer 0 and 1
+     - int WB0 to WB3 by queue
+   * - ``GRT_CLASS_BRANCH``
+     - ALU0, ALU1
+     - 1
+     - integer 0 and 1
+     - int WB0 or WB1 (jal and jalr)
+   * - ``GRT_CLASS_MUL``
+     - ALU2
+     - 3
+     - integer 0 and 1
+     - int WB2
+   * - ``GRT_CLASS_DIV``
+     - ALU3
+     - by notice
+     - integer 0 and 1
+     - int WB3
+   * - ``GRT_CLASS_I2F``
+     - ALU3
+     - 2
+     - integer 0
+     - FP WB4
+   * - ``GRT_CLASS_LOAD``
+     - MEM0, MEM1
+     - 4 on a hit
+     - integer 0
+     - int WB4 or WB5, FP WB2 or WB3, by queue and destination domain
+   * - ``GRT_CLASS_STORE``
+     - MEM0, MEM1
+     - none
+     - integer 0, integer or FP 1
+     - none
+   * - ``GRT_CLASS_FMA``
+     - FP0, FP1
+     - 4
+     - FP 0 to 2
+     - FP WB0 (FP0) or FP WB1 (FP1)
+   * - ``GRT_CLASS_F2I``
+     - FP0
+     - 2
+     - FP 0 and 1
+     - int WB3
+   * - ``GRT_CLASS_F2F``
+     - FP1
+     - 2
+     - FP 0 and 1
+     - FP WB1
+   * - ``GRT_CLASS_FDIV``
+     - FP1
+     - by notice
+     - FP 0 and 1
+     - FP WB5
+
+The package functions ``class_queues``, ``class_latency``, ``class_variable``, ``class_divider`` and ``result_wb_port`` give these tables to the RTL and the testbench.
+A source column lists the source positions that a class may use and their domain.
+Dispatch must leave every other source invalid, because a queue keeps only the sources its classes use.
+
+Each domain has six writeback ports, and each port takes at most one result per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Writeback port
+     - Integer domain
+     - FP domain
+   * - WB0
+     - I0 (alu, branch)
+     - F0 (FMA, 4)
+   * - WB1
+     - I1 (alu, branch)
+     - F1 (FMA 4, FP-to-FP 2)
+   * - WB2
+     - I2 (alu 1, multiply 3)
+     - M0 FP loads
+   * - WB3
+     - I3 (alu 1, divide by notice), F0 (FP-to-int 2)
+     - M1 FP loads
+   * - WB4
+     - M0 integer loads
+     - I3 (int-to-FP 2)
+   * - WB5
+     - M1 integer loads
+     - F1 (FP divide and square root by notice)
+
+Pipeline
+--------
+
+A micro-op that arrives with ready sources and finds room moves through the block as shown below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - *t* − 1
+     - ``sched_dispatch_ready_dp`` is high
+   * - *t*
+     - the group is presented, its sources are matched against the broadcasts of *t* and the delay line, and it is registered in the skid buffer at the end of *t*
+   * - *t* + 1
+     - the earliest cycle in which it is written into a queue, at the end of the cycle
+   * - *s* ≥ *t* + 2
+     - select, with the masks of *s* applied to the selected vector
+   * - *s* + 1
+     - the micro-op is on ``sched_exec_issue_is`` of its port
+   * - *s* + *L* − 1
+     - broadcast of its destination (in *s* itself for *L* = 1)
+   * - *s* + *L*
+     - the earliest select of a dependent, and the writeback slot of the result
+   * - *s* + *L* + 2
+     - the confirmed wakeup on ``sched_rename_wakeup_dl``, that is, *B* + 3 for a broadcast in *B*
+
+Single-cycle chains therefore issue back to back, and the dependent of a load that hits is selected four cycles after the load.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - core clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``dispatch_sched_valid_dp``
+     - in
+     - logic
+     - a group is presented
+   * - ``dispatch_sched_uop_dp``
+     - in
+     - ``grt_sched_uop_t [6]``
+     - the group, slot 0 oldest, any subset of slots valid
+   * - ``sched_dispatch_ready_dp``
+     - out
+     - logic
+     - a group may be presented in the next cycle
+   * - ``sched_exec_issue_is``
+     - out
+     - ``grt_sched_issue_t [8]``
+     - the micro-op selected on each port in the previous cycle
+   * - ``load_sched_status_ls``
+     - in
+     - ``grt_load_status_t [2]``
+     - status of the load selected on each load port four cycles before
+   * - ``mem_sched_fill_ls``
+     - in
+     - ``grt_fill_t [2]``
+     - fill identifiers whose data is now available
+   * - ``sched_exec_cancel_cm``
+     - out
+     - ``grt_spec_t``
+     - shadow slots cancelled in this cycle (miss or retry)
+   * - ``sched_exec_confirm_cm``
+     - out
+     - ``grt_spec_t``
+     - shadow slots confirmed in this cycle (hit)
+   * - ``exec_sched_notice_ex``
+     - in
+     - ``grt_rob_ref_t [2]``
+     - result notice of each divider, with the divide's reorder-buffer index
+   * - ``branch_sched_redirect_ex``
+     - in
+     - ``grt_rob_ref_t``
+     - the oldest mispredicted branch
+   * - ``rob_sched_flush_rt``
+     - in
+     - ``grt_rob_ref_t``
+     - the excepting micro-op of a flush
+   * - ``sched_rename_wakeup_dl``
+     - out
+     - ``grt_sched_wakeup_t [2][6]``
+     - confirmed wakeups, one per writeback port of each domain, indexed [domain][port]
+   * - ``sched_status_free_qw``
+     - out
+     - ``grt_entry_count_t [8]``
+     - registered count of free entries of each queue, 16 after reset
+
+Every output except ``sched_dispatch_ready_dp`` is driven from flops.
+``sched_dispatch_ready_dp`` is formed from flops and ``dispatch_sched_valid_dp`` through a few gates.
+
+Port types
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type and field
+     - Meaning
+   * - ``grt_rob_t`` ``lap``, ``index``
+     - reorder-buffer index (8 bits) and its lap bit
+   * - ``grt_sched_uop_t`` ``valid``
+     - the slot holds a micro-op
+   * - ``grt_sched_uop_t`` ``rob``
+     - its reorder-buffer index, which also names its payload in the payload store
+   * - ``grt_sched_uop_t`` ``op_class``
+     - one of the eleven classes above
+   * - ``grt_sched_uop_t`` ``dest``
+     - ``valid``, ``domain`` and ``tag`` of the result. Stores and branches without a link have none.
+   * - ``grt_sched_uop_t`` ``src[k]``
+     - ``valid``, ``domain``, ``tag`` and ``ready`` of source *k*
+   * - ``grt_sched_issue_t``
+     - ``valid``, ``rob``, ``op_class``, ``dest``, ``src[k]`` (``valid``, ``domain``, ``tag`` for the register-file read) and ``spec``, the speculation vector with the masks of the select cycle applied
+   * - ``grt_load_status_t``
+     - ``valid``, ``kind`` (``GRT_LOAD_HIT``, ``GRT_LOAD_MISS`` or ``GRT_LOAD_RETRY``) and ``fill_id`` for a miss
+   * - ``grt_fill_t``
+     - ``valid`` and ``fill_id``
+   * - ``grt_rob_ref_t``
+     - ``valid`` and ``rob``
+   * - ``grt_sched_wakeup_t``
+     - ``valid`` and ``tag``. The domain and writeback port are the array position.
+
+Dispatch
+--------
+
+Handshake
+~~~~~~~~~
+
+When ``sched_dispatch_ready_dp`` is high in cycle *t* − 1, you can present a group in cycle *t*, and the block takes every presented group.
+You must not present a group in a cycle that follows a cycle with ready low.
+Ready depends only on registered state and on ``dispatch_sched_valid_dp`` of the same cycle, so a group presented in *t* − 1 is already counted.
+Back-to-back groups flow with no bubble while the queues have room.
+
+A group may have any subset of slots valid, because eliminated moves are not sent.
+A presented group with no valid slot takes nothing.
+
+The skid buffer holds three registered groups.
+Ready in cycle *t* − 1 is high when the groups held at the start of *t* − 1, plus one if a group is presented in *t* − 1, number at most two.
+Three groups are needed because ready is formed from the registered occupancy alone and does not count the queue writes of *t* − 1.
+This keeps the queue choice, which is the deepest logic of the unit, off the ready output, and dispatch receives ready early in the cycle.
+
+Ready bits at arrival
+~~~~~~~~~~~~~~~~~~~~~
+
+A source's ``ready`` at presentation must include every confirmed wakeup that the block sent on ``sched_rename_wakeup_dl`` before cycle *t*.
+This is what the rename block's ready bits give when its wakeup input is fed from ``sched_rename_wakeup_dl``.
+A source written by an earlier slot of the same group must be presented not ready.
+
+A wakeup broadcast in cycles *t* − 3 to *t* is not yet among those, so the block matches every presented source that is valid and not ready against the broadcasts of cycle *t* and the three delay-line stages (the broadcasts of *t* − 1, *t* − 2 and *t* − 3) of its own domain.
+A match sets the source ready and takes the vector of the matching entry.
+The masks of cycle *t* are applied to that vector, so a matched vector that holds a cancelled bit leaves the source not ready.
+The group is registered at the end of *t*.
+
+From registration on, every micro-op in the skid buffer snoops the broadcasts, the masks and the squashes of each cycle exactly as a queue entry does.
+A micro-op that is written into a queue at the end of cycle *c* carries the broadcasts and masks of *c*.
+The queue stores what dispatch writes and does not match it again.
+
+Queue choice
+~~~~~~~~~~~~
+
+Each cycle the oldest group in the skid buffer writes its micro-ops into the queues in slot order.
+Each micro-op goes to one of the queues of its class that has a free entry and a free write port.
+A queue has a free entry when its registered free count is above the number of micro-ops already given to it in this cycle, and it has two write ports.
+A micro-op that finds no such queue waits, and with it every younger micro-op of its group.
+The rest of the group is written in the next cycle, and the next group starts only when the oldest one is empty.
+On a queue's write ports, port 0 carries the older micro-op.
+
+The choice among eligible queues is free, and tests check only that it is legal.
+The design prefers the eligible queue that had the most free entries in the previous cycle.
+
+Issue queues
+------------
+
+Entries and ready
+~~~~~~~~~~~~~~~~~
+
+An entry holds the micro-op's reorder-buffer index, class, destination and sources.
+Each source holds its tag, a ready bit and a speculation vector, which names the unconfirmed loads that its value depends on.
+A source that is not valid is treated as ready with an empty vector.
+
+A broadcast carries tag, domain, vector and reorder-buffer index.
+A broadcast of cycle *c* that matches the tag and domain of a source sets the source ready at the end of *c* and copies its vector, with the masks of *c* applied.
+The broadcast vector of cycle *c* may still hold bits that the masks of *c* resolve, so every receiver applies the masks itself.
+
+Select
+~~~~~~
+
+Each queue selects at most one entry per cycle: the oldest entry that is valid, not issued, not waiting for a fill, has every source ready, holds no bit of the cancel mask of this cycle in any source vector, and has a class that is eligible on its port in this cycle.
+Age is the order of the writes, and two micro-ops written in one cycle are ordered by write port.
+An entry written at the end of cycle *c* can be selected from *c* + 1.
+
+The entry's vector is the union of its source vectors with the masks of the select cycle applied.
+The selected micro-op is on the port's issue output in the next cycle with that vector.
+
+Entry life
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry selected in *s*
+     - Outcome
+   * - not a load, vector empty after the masks of *s*
+     - freed at the end of *s*
+   * - not a load, vector not empty
+     - stays, marked issued. It is freed at the end of the cycle in which a confirm clears its last bit, and returns to not issued at the end of a cycle whose cancel mask names one of its bits.
+   * - load
+     - stays, marked issued, until its status is applied in the mask cycle *s* + 5 (see load speculation) or a cancel names one of its bits
+
+An entry that returns to not issued keeps its age and its place in the queue.
+The free count of a queue counts the entries freed at the end of a cycle from the next cycle on.
+
+Eligibility and writeback slots
+-------------------------------
+
+A class is eligible on a port in cycle *s* only if its writeback slot, cycle *s* + *L* on its writeback port, is not already reserved in the registered reservations of that writeback port.
+The select of a fixed-latency class reserves its slot at the end of *s*.
+Two ports that share a writeback port never reach it with the same latency (I3 alu 1 and F0 FP-to-int 2 on int WB3), so every conflict is visible in a registered reservation before it can occur.
+A load reserves its slot *s* + 4 on the writeback port of its destination domain, and a store and a micro-op without a destination reserve nothing.
+A reservation is not taken back when its micro-op is cancelled or squashed.
+
+A divide class is eligible only while its divider holds no divide.
+
+Broadcast
+---------
+
+A fixed-latency micro-op selected in cycle *s* broadcasts its destination in cycle *s* + *L* − 1 on the bus of its writeback port, in *s* itself for *L* = 1.
+Its broadcast vector is its select vector plus, for a load, its own shadow-slot bit.
+A broadcast that is still pending keeps its vector current: confirmed bits are cleared, and it is dropped at the end of a cycle whose cancel mask names one of its bits or whose squash drops its micro-op.
+A micro-op without a destination broadcasts nothing.
+
+Variable latency
+~~~~~~~~~~~~~~~~
+
+A divide selected in *s* is recorded in its divider's record with its destination, vector and reorder-buffer index.
+The divider raises a notice with the divide's reorder-buffer index in cycle *n*, no earlier than *s* + 2.
+The block broadcasts the saved destination in *n* + 2 (*n* + ``WbNotice`` − 1) and the writeback slot is *n* + 3 on the divider's writeback port.
+``WbNotice`` is above every fixed latency of those writeback ports, so the slot is never already reserved.
+The record is cleared at the end of the notice cycle, so the next divide on that divider can be selected in *n* + 1.
+It is also cleared at the end of a cycle whose cancel mask names one of its bits or whose squash drops it.
+A notice whose index does not match a valid record is ignored.
+
+Load speculation
+----------------
+
+Shadow slots
+~~~~~~~~~~~~
+
+A load selected on load port *p* (M0 is 0, M1 is 1) in cycle *X* takes shadow slot *k* = *X* mod 6, counted by a free-running counter per port that resets to 0.
+Its broadcast in *X* + 3 carries bit *p* · 6 + *k* in addition to its sources' bits, so every micro-op that uses the loaded value holds the bit.
+The status of the load arrives in *X* + 4 and is registered, and its masks are driven and applied in *X* + 5.
+The slot is next used by the load selected in *X* + 6, after every trace of the previous owner has been cleared, so S = 4 + 1 + 1 = 6 slots cover every load whose status is not yet applied.
+
+Status
+~~~~~~
+
+The load status on ``load_sched_status_ls[p]`` in cycle *X* + 4 belongs to the load selected on *p* in *X*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Mask in *X* + 5
+     - Load entry at the end of *X* + 5
+   * - hit
+     - bit set in ``sched_exec_confirm_cm``
+     - freed
+   * - miss with ``fill_id``
+     - bit set in ``sched_exec_cancel_cm``
+     - not issued, waiting for the fill, or ready again if the fill came in *X* + 4 or *X* + 5
+   * - retry
+     - bit set in ``sched_exec_cancel_cm``
+     - not issued
+
+The load pipe sends no status for a load that was cancelled, because the load's own sources are resolved by *X* + 2.
+A status for a load that was squashed in cycles *X* to *X* + 4 is ignored, and so is a status without a selected load.
+
+Masks
+~~~~~
+
+The cancel and confirm masks of cycle *X* + 5 come from flops and are applied to every vector that is stored or written in that cycle: queue entries, the skid buffer, the arrival match, bus captures, pending broadcasts, the delay line, divider records, load slot records and the issue output register.
+
+* A confirmed bit is cleared.
+* Select skips every entry that holds a cancelled bit.
+* Every source that holds a cancelled bit loses its ready bit and its vector.
+* Every issued entry that holds a cancelled bit returns to not issued.
+* Every pending broadcast, delay-line entry, divider record and load slot record that holds a cancelled bit is dropped.
+
+Execution must apply the masks of each cycle to its own in-flight micro-ops, including the one on the issue output.
+It clears the confirmed bits and drops every micro-op that holds a cancelled bit, so such a micro-op does not write back, resolve a branch or raise a notice.
+Clearing confirmed bits matters for long divides, which must never hold a bit after its slot is reused.
+
+Misses and fills
+~~~~~~~~~~~~~~~~
+
+A missed load waits in its queue for its fill identifier.
+``mem_sched_fill_ls`` carries up to two fills per cycle, and a fill of an identifier wakes every load waiting for it.
+A fill in the status cycle *X* + 4 or later counts for the load, and the load is eligible again from max(*X* + 6, *F* + 1) for a fill in cycle *F*.
+A retried load is eligible again from *X* + 6.
+A missed or retried load and every dependent issue again once the load's replay broadcasts, and each keeps its queue age.
+
+Delay line and confirmed wakeups
+--------------------------------
+
+Every broadcast of cycle *B* enters the delay line, D = 3 stages deep, with the masks of *B* applied.
+Stage *k* holds in cycle *c* the broadcasts of *c* − 1 − *k*, so stage 2 holds those of *c* − 3 and drives ``sched_rename_wakeup_dl`` in *c*.
+An entry is dropped at the end of a cycle whose cancel mask names one of its bits or whose squash drops its micro-op, and the survivors leave in *B* + 3 with valid and tag only.
+
+Three stages are enough.
+After the masks of *B*, every bit left in a broadcast of *B* belongs to a load selected in *B* − 4 or *B* − 3, whose masks apply in *B* + 1 or *B* + 2.
+By *B* + 3 every bit is therefore confirmed or the entry is dropped, and a confirmed wakeup is never taken back.
+
+A wakeup that leaves in the cycle of a redirect or flush that drops its micro-op is still sent, which the rename block allows.
+From the next cycle on, no tag of a dropped micro-op is sent.
+
+Redirect and flush
+------------------
+
+``branch_sched_redirect_ex`` names the reorder-buffer index of the oldest mispredicted branch.
+At the end of that cycle every queue entry, skid-buffer micro-op, pending broadcast, delay-line entry, divider record and load slot record that is strictly younger than the branch is dropped, and the group presented in that cycle is dropped whole.
+
+``rob_sched_flush_rt`` names the index of the excepting micro-op and drops that micro-op and every younger one in the same way.
+Delay-line entries of older micro-ops still leave, because those micro-ops may already have retired and their tags are in the committed map that the rename block restores.
+When both come in one cycle, the union is dropped.
+
+A micro-op selected in the cycle of a squash that drops it does not appear on the issue output, reserves its writeback slot but makes no pending broadcast, divider record or load slot record.
+Its broadcast for *L* = 1 is on the bus in that cycle, and every receiver of it is dropped too.
+Execution must drop its own in-flight micro-ops on a redirect or flush.
+
+*a* is younger than *b* when ``(a.lap == b.lap) ? a.index > b.index : a.index < b.index``.
+The comparison is exact because the window holds at most 256 micro-ops.
+
+Reset
+-----
+
+While ``rst_ni`` is low and in the first cycle after it rises, ``sched_dispatch_ready_dp`` is low, and no issue output, wakeup output or mask bit is valid.
+No input port takes a transfer in those cycles: statuses, fills, notices, redirects and flushes are ignored.
+The earliest group can therefore be presented in the third cycle with ``rst_ni`` high.
+
+After reset every queue, the skid buffer, the reservations, the pending broadcasts, the delay line, the divider records and the load slot records are empty, the shadow-slot counters are 0 and every free count is 16.
+The neighbours are reset together with the block.
+A reset of the scheduler alone drops every micro-op in it without a wakeup, so the reorder buffer must then flush everything it holds and the rename block must recover as for a flush.
+
+Same-cycle events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in cycle *c* on one source, entry, tag, slot or port
+     - Outcome
+   * - broadcast that matches a source, and a cancel that names a bit of the broadcast
+     - the source stays not ready
+   * - broadcast that matches a source, and a confirm
+     - the source is ready with the confirmed bits cleared
+   * - arrival of a source, and a broadcast or delay-line entry of its tag
+     - the source is registered ready with the entry's vector after the masks of *c*
+   * - select, and a cancel that names a bit of the entry
+     - the entry is not selected
+   * - select, and a confirm that clears the entry's last bit
+     - the entry is selected with an empty vector and, unless a load, freed at the end of *c*
+   * - confirm of one bit and cancel of another bit of one issued entry
+     - the entry returns to not issued
+   * - cancel and confirm of the same bit
+     - cannot happen, one slot has one status
+   * - status of a load and a squash that drops it
+     - the status is ignored
+   * - status of a miss and a fill of its identifier
+     - the load is filled and eligible from *X* + 6
+   * - two fills of one identifier
+     - same as one fill
+   * - notice of a divide and a cancel or squash that drops its record
+     - the notice is ignored and nothing is broadcast
+   * - notice of a divide and select of the next divide on that divider
+     - cannot happen, the class is not eligible until *n* + 1
+   * - select of a micro-op and a squash that drops it
+     - no issue output, see redirect and flush
+   * - queue write of a micro-op and a squash that drops it
+     - the micro-op is not written
+   * - presented group and a squash
+     - the group is dropped whole, even its older slots
+   * - redirect and flush
+     - the union is dropped
+   * - delay-line entry leaving and a squash that drops its micro-op
+     - the wakeup is sent
+   * - entry freed and a write into the queue
+     - the freed entry counts from the next cycle
+   * - queue write of a micro-op and select in that queue
+     - the micro-op can be selected from the next cycle
+   * - two selects that would reach one writeback port in one cycle
+     - cannot happen, eligibility reads the registered reservations
+   * - queue choice between eligible queues
+     - free
+   * - two broadcasts of one tag in one cycle, or a broadcast of a ready source's tag
+     - cannot happen under the neighbours' rules
+
+Unit boundaries
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Job
+   * - ``grt_sched``
+     - top
+     - wiring, the squash of each cycle, status outputs
+   * - ``grt_sched_dispatch``
+     - 1
+     - skid buffer, arrival readiness check, queue choice, in-order queue writes, dispatch ready
+   * - ``grt_iq``
+     - 8, one per port (parameter ``Port``)
+     - entries, wakeup match, cancel, age matrix, oldest-ready select with per-class eligibility, issue register, hold until confirmed, fill wait, squash, free count
+   * - ``grt_sched_wake``
+     - 1
+     - writeback reservations and class-ready masks, latency pipelines that time each broadcast, divider records and notices, delay line and confirmed wakeups
+   * - ``grt_sched_load``
+     - 1
+     - shadow-slot counters, load slot records, status registration, cancel and confirm masks, the result for each load's own entry
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``dispatch_iq_write_qw[q][w]``
+     - dispatch, queue *q*
+     - the two write ports of a queue, port 0 older, written at the end of the cycle, with the broadcasts and masks of the cycle already applied
+   * - ``iq_dispatch_free_qw[q]``
+     - queue, dispatch
+     - registered count of free entries
+   * - ``wake_all_bcast_bc[d][w]``
+     - wake, all
+     - the broadcast of this cycle on writeback port *w* of domain *d*, before the masks of this cycle
+   * - ``wake_dispatch_delay_dl[k]``
+     - wake, dispatch
+     - delay-line stage *k*, the broadcasts of *c* − 1 − *k* with the masks up to *c* − 1 applied
+   * - ``wake_iq_class_ready_sl[port]``
+     - wake, queue
+     - a bit per class that is eligible on that port in this cycle (writeback slot free in the registered reservations, divider free)
+   * - ``iq_wake_select_sl[port]``
+     - queue, wake and load
+     - the select of this cycle, combinational, with the vector after the masks of the cycle and without the load's own bit
+   * - ``load_all_slot_sl[p]``
+     - load, wake and memory queue
+     - the shadow slot that a load selected on port *p* in this cycle takes
+   * - ``load_all_cancel_cm``, ``load_all_confirm_cm``
+     - load, all
+     - the masks of this cycle, from flops
+   * - ``load_iq_result_cm[p]``
+     - load, memory queue
+     - in *X* + 5, the status of the load that took the slot: ``slot``, ``kind``, ``fill_id``, and ``filled`` when a fill of that identifier came in *X* + 4 or comes in *X* + 5.
+       The memory queue applies it to the load's own entry.
+   * - ``sched_all_squash_ex``
+     - top, all
+     - the redirect and flush of this cycle
+
+The wake unit adds a load's own bit to its broadcast from ``load_all_slot_sl``.
+The load unit keeps a record of each load in its slot (its sources' vector, destination and index), so that it can ignore the status of a load that was cancelled or squashed.
+
+Rules for the neighbours
+------------------------
+
+The block relies on these rules, which the testbench checks.
+
+* Ready bits at dispatch are formed from ``sched_rename_wakeup_dl``, the input of the rename block's wakeup port.
+* Classes, sources and destinations follow the class table, and a valid micro-op has a valid class.
+* A micro-op retires no earlier than its writeback slot.
+* A freed tag is allocated again no earlier than three cycles after the retirement that frees it.
+* A fill is never named before the status that names its identifier.
+* A load status comes for every selected load that was neither cancelled nor squashed, in *X* + 4 exactly.
+* A divider raises exactly one notice per divide that was neither cancelled nor squashed, no earlier than two cycles after its select.
+* After the cycle of a redirect or flush, no status, notice or redirect is sent for a micro-op that it dropped, except a load status, which the block ignores.
+* Execution applies the masks and squashes of each cycle to its in-flight micro-ops.
+
+Checks
+------
+
+``rtl/sched/checkers/grt_sched_checker.sv`` is bound to ``grt_sched`` and checks the dispatch handshake, that no writeback port takes two results in one cycle, that no wakeup leaves for a dropped micro-op, and that every vector names only slots of loads that are still unresolved.
+``rtl/sched/checkers/grt_sched_dispatch_checker.sv`` is bound to ``grt_sched_dispatch`` and checks the skid-buffer occupancy, the order and legality of queue writes and the write-port limits.
+The file list ``rtl/sched/grt_sched_checkers.f`` adds both to a build.
+
+Build
+-----
+
+The file list ``rtl/sched/grt_sched.f`` holds the block.
+``make lint`` and ``make elab`` include the ``sched`` build with the top ``grt_sched``.
+
+Model checking
+~~~~~~~~~~~~~~
+
+The shadow, cancel and fill rules are model-checked at a small size before and alongside the RTL.
+See ``doc/scheduler_model.rst``.
