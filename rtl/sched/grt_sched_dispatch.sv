@@ -1,0 +1,349 @@
+// Scheduler dispatch and skid buffer
+
+module grt_sched_dispatch
+  import grt_sched_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic dispatch_sched_valid_dp,
+    input grt_sched_uop_t [DispatchWidth-1:0] dispatch_sched_uop_dp,
+    output logic sched_dispatch_ready_dp,
+    input grt_bcast_t [NumDomains-1:0][WbPorts-1:0] wake_dispatch_bcast_bc,
+    input grt_bcast_t [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] wake_dispatch_delay_dl,
+    input grt_spec_t load_dispatch_cancel_cm,
+    input grt_spec_t load_dispatch_confirm_cm,
+    input grt_squash_t sched_dispatch_squash_ex,
+    input grt_entry_count_t [NumQueues-1:0] iq_dispatch_free_qw,
+    output grt_queue_write_t [NumQueues-1:0][QueueWrites-1:0] dispatch_iq_write_qw
+);
+
+  // Ready is formed from the registered occupancy alone, so a group presented while ready
+  // was high may arrive before the queue writes of the previous cycle are known. Three
+  // groups cover that without a bubble.
+  localparam int unsigned SkidGroups = 3;
+  localparam int unsigned SkidCountBits = $clog2(SkidGroups + 1);
+
+  typedef logic [DispatchWidth-1:0] slot_mask_t;
+  typedef grt_entry_t [DispatchWidth-1:0] group_entry_t;
+  typedef logic [SkidCountBits-1:0] skid_count_t;
+
+  // Tag match of one source against the broadcasts of one cycle
+  function automatic logic bcast_hit(grt_sched_domain_e domain_sel, grt_sched_tag_t tag,
+                                     grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast);
+    logic hit;
+    hit = 1'b0;
+    for (int domain = 0; domain < NumDomains; domain++) begin
+      for (int wb = 0; wb < WbPorts; wb++) begin
+        hit |= domain_sel == grt_sched_domain_e'(domain) && bcast[domain][wb].valid
+            && bcast[domain][wb].tag == tag;
+      end
+    end
+    return hit;
+  endfunction
+
+  // Vector of the broadcasts that match one source
+  function automatic grt_spec_t bcast_spec(grt_sched_domain_e domain_sel, grt_sched_tag_t tag,
+                                           grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast);
+    grt_spec_t spec;
+    spec = '0;
+    for (int domain = 0; domain < NumDomains; domain++) begin
+      for (int wb = 0; wb < WbPorts; wb++) begin
+        if (domain_sel == grt_sched_domain_e'(domain) && bcast[domain][wb].valid
+            && bcast[domain][wb].tag == tag) begin
+          spec |= bcast[domain][wb].spec;
+        end
+      end
+    end
+    return spec;
+  endfunction
+
+  // Cancel and confirm of this cycle on one source
+  function automatic grt_entry_src_t apply_masks(grt_entry_src_t src, grt_spec_t cancel,
+                                                 grt_spec_t confirm);
+    grt_entry_src_t result;
+    result = src;
+    if (!src.valid) begin
+      result.ready = 1'b1;
+      result.spec  = '0;
+    end else if ((src.spec & cancel) != '0) begin
+      result.ready = 1'b0;
+      result.spec  = '0;
+    end else begin
+      result.spec = src.spec & ~confirm;
+    end
+    return result;
+  endfunction
+
+  // Wakeup of one buffered source by this cycle's broadcasts
+  function automatic grt_entry_src_t snoop_source(grt_entry_src_t src,
+                                                  grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast,
+                                                  grt_spec_t cancel, grt_spec_t confirm);
+    grt_entry_src_t result;
+    result = src;
+    if (src.valid && !src.ready && bcast_hit(src.domain, src.tag, bcast)) begin
+      result.ready = 1'b1;
+      result.spec  = bcast_spec(src.domain, src.tag, bcast);
+    end
+    return apply_masks(result, cancel, confirm);
+  endfunction
+
+  // Queue with the most free entries among a set, the lowest on a tie
+  function automatic grt_queue_mask_t most_free(grt_queue_mask_t queues,
+                                                grt_entry_count_t [NumQueues-1:0] free);
+    grt_queue_mask_t  best;
+    grt_entry_count_t best_free;
+    best = '0;
+    best_free = '0;
+    for (int queue = 0; queue < NumQueues; queue++) begin
+      if (queues[queue] && (best == '0 || free[queue] > best_free)) begin
+        best = '0;
+        best[queue] = 1'b1;
+        best_free = free[queue];
+      end
+    end
+    return best;
+  endfunction
+
+  // Lowest queue of a set
+  function automatic grt_queue_mask_t lowest_queue(grt_queue_mask_t queues);
+    return queues & (~queues + 1'b1);
+  endfunction
+
+  logic                          dispatch_ready_q;
+  logic                          reset_done_q;
+  skid_count_t                   skid_count_q;
+  slot_mask_t   [SkidGroups-1:0] skid_valid_q;
+  group_entry_t [SkidGroups-1:0] skid_entry_q;
+
+  logic                          squash_any_ex;
+  assign squash_any_ex = sched_dispatch_squash_ex.redirect.valid | sched_dispatch_squash_ex.flush.valid;
+
+  // Ready
+  assign sched_dispatch_ready_dp = reset_done_q
+      && (dispatch_sched_valid_dp ? skid_count_q < skid_count_t'(SkidGroups - 1)
+                                  : skid_count_q < skid_count_t'(SkidGroups));
+
+  // Arrival readiness check
+  slot_mask_t   arrival_valid_dp;
+  group_entry_t arrival_entry_dp;
+
+  always_comb begin
+    for (int slot = 0; slot < DispatchWidth; slot++) begin
+      arrival_valid_dp[slot] = dispatch_sched_valid_dp && dispatch_ready_q && !squash_any_ex
+          && dispatch_sched_uop_dp[slot].valid;
+      arrival_entry_dp[slot].rob = dispatch_sched_uop_dp[slot].rob;
+      arrival_entry_dp[slot].op_class = dispatch_sched_uop_dp[slot].op_class;
+      arrival_entry_dp[slot].dest = dispatch_sched_uop_dp[slot].dest;
+      for (int source = 0; source < NumSources; source++) begin
+        grt_sched_src_t presented;
+        grt_entry_src_t matched;
+        logic           hit;
+        grt_spec_t      hit_spec;
+        presented = dispatch_sched_uop_dp[slot].src[source];
+        matched.valid = presented.valid;
+        matched.domain = presented.domain;
+        matched.tag = presented.tag;
+        matched.ready = presented.ready;
+        matched.spec = '0;
+        hit = bcast_hit(matched.domain, matched.tag, wake_dispatch_bcast_bc);
+        hit_spec = bcast_spec(matched.domain, matched.tag, wake_dispatch_bcast_bc);
+        for (int stage = 0; stage < DelayStages; stage++) begin
+          hit |= bcast_hit(matched.domain, matched.tag, wake_dispatch_delay_dl[stage]);
+          hit_spec |= bcast_spec(matched.domain, matched.tag, wake_dispatch_delay_dl[stage]);
+        end
+        if (!presented.ready && hit) begin
+          matched.ready = 1'b1;
+          matched.spec  = hit_spec;
+        end
+        arrival_entry_dp[slot].src[source] =
+            apply_masks(matched, load_dispatch_cancel_cm, load_dispatch_confirm_cm);
+      end
+    end
+  end
+
+  // Snoop of every buffered micro-op
+  slot_mask_t   [SkidGroups-1:0] skid_live_qw;
+  group_entry_t [SkidGroups-1:0] skid_entry_qw;
+
+  always_comb begin
+    for (int group = 0; group < SkidGroups; group++) begin
+      for (int slot = 0; slot < DispatchWidth; slot++) begin
+        skid_live_qw[group][slot] = skid_valid_q[group][slot] &&
+            !squashed(skid_entry_q[group][slot].rob, sched_dispatch_squash_ex);
+        skid_entry_qw[group][slot] = skid_entry_q[group][slot];
+        for (int source = 0; source < NumSources; source++) begin
+          skid_entry_qw[group][slot].src[source] = snoop_source(
+            skid_entry_q[group][slot].src[source],
+            wake_dispatch_bcast_bc,
+            load_dispatch_cancel_cm,
+            load_dispatch_confirm_cm
+          );
+        end
+      end
+    end
+  end
+
+  // Preferred queue of each class set, from the free counts of the previous cycle
+  grt_queue_mask_t alu_prefer_q;
+  grt_queue_mask_t branch_prefer_q;
+  grt_queue_mask_t mem_prefer_q;
+  grt_queue_mask_t fp_prefer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alu_prefer_q <= lowest_queue(class_queues(GRT_CLASS_ALU));
+      branch_prefer_q <= lowest_queue(class_queues(GRT_CLASS_BRANCH));
+      mem_prefer_q <= lowest_queue(class_queues(GRT_CLASS_LOAD));
+      fp_prefer_q <= lowest_queue(class_queues(GRT_CLASS_FMA));
+    end else begin
+      alu_prefer_q <= most_free(class_queues(GRT_CLASS_ALU), iq_dispatch_free_qw);
+      branch_prefer_q <= most_free(class_queues(GRT_CLASS_BRANCH), iq_dispatch_free_qw);
+      mem_prefer_q <= most_free(class_queues(GRT_CLASS_LOAD), iq_dispatch_free_qw);
+      fp_prefer_q <= most_free(class_queues(GRT_CLASS_FMA), iq_dispatch_free_qw);
+    end
+  end
+
+  // Queue choice of the head group in slot order
+  // A queue's use in this cycle is kept as a thermometer of taken write ports, so each slot
+  // needs only a few gates to see whether a queue still has an entry and a port.
+  grt_queue_mask_t queue_room_one;
+  grt_queue_mask_t queue_room_two;
+  grt_queue_mask_t [DispatchWidth-1:0] slot_queue_qw;
+  slot_mask_t slot_port_qw;
+  slot_mask_t slot_written_qw;
+
+  always_comb begin
+    for (int queue = 0; queue < NumQueues; queue++) begin
+      queue_room_one[queue] = iq_dispatch_free_qw[queue] != '0;
+      queue_room_two[queue] = iq_dispatch_free_qw[queue] > grt_entry_count_t'(1);
+    end
+  end
+
+  always_comb begin
+    grt_queue_mask_t taken_one;
+    grt_queue_mask_t taken_two;
+    logic            blocked;
+    taken_one = '0;
+    taken_two = '0;
+    blocked   = 1'b0;
+    for (int slot = 0; slot < DispatchWidth; slot++) begin
+      grt_sched_class_e op_class;
+      grt_queue_mask_t  open;
+      grt_queue_mask_t  prefer;
+      grt_queue_mask_t  pick;
+      op_class = skid_entry_q[0][slot].op_class;
+      open = class_queues(op_class) &
+          ((queue_room_one & ~taken_one) | (queue_room_two & taken_one & ~taken_two));
+      case (op_class)
+        GRT_CLASS_ALU:    prefer = alu_prefer_q;
+        GRT_CLASS_BRANCH: prefer = branch_prefer_q;
+        GRT_CLASS_LOAD:   prefer = mem_prefer_q;
+        GRT_CLASS_STORE:  prefer = mem_prefer_q;
+        GRT_CLASS_FMA:    prefer = fp_prefer_q;
+        default:          prefer = class_queues(op_class);
+      endcase
+      pick = ((open & prefer) != '0) ? (open & prefer) : lowest_queue(open);
+      slot_queue_qw[slot] = '0;
+      slot_port_qw[slot] = 1'b0;
+      slot_written_qw[slot] = 1'b0;
+      if (skid_valid_q[0][slot] && !blocked) begin
+        if (open == '0) begin
+          blocked = 1'b1;
+        end else begin
+          slot_queue_qw[slot] = pick;
+          slot_port_qw[slot] = (pick & taken_one) != '0;
+          slot_written_qw[slot] = 1'b1;
+          taken_two |= pick & taken_one;
+          taken_one |= pick;
+        end
+      end
+    end
+  end
+
+  // Queue writes, with the broadcasts and masks of this cycle
+  always_comb begin
+    for (int queue = 0; queue < NumQueues; queue++) begin
+      for (int port = 0; port < QueueWrites; port++) begin
+        dispatch_iq_write_qw[queue][port] = '0;
+        for (int slot = 0; slot < DispatchWidth; slot++) begin
+          if (slot_queue_qw[slot][queue] && slot_port_qw[slot] == port[0]) begin
+            dispatch_iq_write_qw[queue][port].valid |= skid_live_qw[0][slot];
+            dispatch_iq_write_qw[queue][port].entry |= skid_entry_qw[0][slot];
+          end
+        end
+      end
+    end
+  end
+
+  // Next skid contents
+  // Only the head group loses written micro-ops, and a squash empties a suffix of the
+  // buffer, so the remaining groups stay packed from position 0 after at most one shift.
+  slot_mask_t   [SkidGroups-1:0] skid_remain_qw;
+  slot_mask_t   [SkidGroups-1:0] skid_valid_d;
+  group_entry_t [SkidGroups-1:0] skid_entry_d;
+  skid_count_t                   skid_count_d;
+
+  always_comb begin
+    logic head_empty;
+    logic arrival_any;
+    logic placed;
+    skid_remain_qw = skid_live_qw;
+    skid_remain_qw[0] = skid_live_qw[0] & ~slot_written_qw;
+    head_empty = skid_remain_qw[0] == '0;
+    arrival_any = arrival_valid_dp != '0;
+    placed = 1'b0;
+    skid_count_d = '0;
+    for (int group = 0; group < SkidGroups; group++) begin
+      if (!head_empty) begin
+        skid_valid_d[group] = skid_remain_qw[group];
+        skid_entry_d[group] = skid_entry_qw[group];
+      end else if (group + 1 < SkidGroups) begin
+        skid_valid_d[group] = skid_remain_qw[group+1];
+        skid_entry_d[group] = skid_entry_qw[group+1];
+      end else begin
+        skid_valid_d[group] = '0;
+        skid_entry_d[group] = skid_entry_qw[group];
+      end
+      if (skid_valid_d[group] == '0 && arrival_any && !placed) begin
+        skid_valid_d[group] = arrival_valid_dp;
+        skid_entry_d[group] = arrival_entry_dp;
+        placed = 1'b1;
+      end
+      skid_count_d += skid_count_t'(skid_valid_d[group] != '0);
+    end
+  end
+
+  // Skid registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= '0;
+      skid_count_q <= '0;
+    end else begin
+      skid_valid_q <= skid_valid_d;
+      skid_count_q <= skid_count_d;
+    end
+  end
+
+  for (genvar group = 0; group < SkidGroups; group++) begin : g_skid_entry
+    logic entry_enable;
+    assign entry_enable = skid_valid_d[group] != '0;
+
+    always_ff @(posedge clk_i) begin
+      if (entry_enable) begin
+        skid_entry_q[group] <= skid_entry_d[group];
+      end
+    end
+  end
+
+  // Reset release and the ready of the previous cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+      dispatch_ready_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+      dispatch_ready_q <= sched_dispatch_ready_dp;
+    end
+  end
+
+endmodule
