@@ -1,0 +1,2 @@
+rtl/sched/checkers/grt_sched_dispatch_checker.sv
+rtl/sched/checkers/grt_sched_checker.sv
