@@ -41,16 +41,34 @@ scalar_FILES := -f rtl/grt_scalar.f
 small_FILES := -f rtl/grt_scalar.f +define+GRT_SMALL
 checkers_FILES := -f rtl/grt_scalar.f -f rtl/grt_checkers.f
 vector_FILES := -f rtl/grt_vector.f
+sched_FILES := -f rtl/sched/grt_sched.f
+sched_checkers_FILES := -f rtl/sched/grt_sched.f -f rtl/sched/grt_sched_checkers.f
+
+# Top of each build, the rename block unless named here
+sched_TOP := grt_sched
+sched_checkers_TOP := grt_sched
+build_top = $(or $($(1)_TOP),grt_rename)
+
+# Lint waivers of the scheduler builds
+# The scheduler package's class tables give unique case statements a default for the unused
+# encodings of the 4-bit class, which slang counts as redundant.
+sched_VLT := rtl/sched/grt_sched_lint.vlt
+sched_checkers_VLT := $(sched_VLT)
+sched_SLANG_WAIVERS := -Wno-case-redundant-default
+sched_checkers_SLANG_WAIVERS := $(sched_SLANG_WAIVERS)
+
+# Elaboration script of each build
+sched_ELAB := syn/grt_sched_elab.ys
 
 # Tools
-VERILATOR_LINT := verilator --lint-only -Wall --top-module grt_rename rtl/grt_lint.vlt
+VERILATOR_LINT := verilator --lint-only -Wall rtl/grt_lint.vlt
 VERILATOR_SIM := verilator --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) rtl/grt_lint.vlt
 YOSYS := env TMPDIR=/tmp yosys
 # Allow casts that only change the width at full size, since they are no-ops in the small configuration.
 SLANG_WAIVERS := -Wno-useless-cast
-SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
+SLANG := slang -Wextra -Werror $(SLANG_WAIVERS)
 
-LINT_BUILDS := scalar small checkers vector
+LINT_BUILDS := scalar small checkers vector sched sched_checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
   $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
 
@@ -83,10 +101,10 @@ lint:
 	@$(SUMMARY) lint $(SUMMARY_END)
 
 lint-verilator.%:
-	@$(CHECK) lint verilator.$* -- $(VERILATOR_LINT) $($*_FILES)
+	@$(CHECK) lint verilator.$* -- $(VERILATOR_LINT) --top-module $(call build_top,$*) $($*_VLT) $($*_FILES)
 
 lint-slang.%:
-	@$(CHECK) lint slang.$* -- $(SLANG) $($*_FILES)
+	@$(CHECK) lint slang.$* -- $(SLANG) --top $(call build_top,$*) $($*_SLANG_WAIVERS) $($*_FILES)
 
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
@@ -199,15 +217,15 @@ test-formal_sim.%: build-formal_sim
 # Elaboration
 elab:
 	@rm -rf build/results/elab
-	@$(SUBMAKE) -j2 -Otarget elab-scalar elab-small elab-vector
+	@$(SUBMAKE) -j2 -Otarget elab-scalar elab-small elab-vector elab-sched
 	@$(SUMMARY) elab $(SUMMARY_END)
 
 elab-%:
 	@mkdir -p build/elab
 	@$(CHECK) elab elab.$* -- $(YOSYS) -q -l build/elab/$*.log \
-	  -p 'read_slang $($*_FILES) --top grt_rename; script syn/grt_elab.ys'
+	  -p 'read_slang $($*_FILES) --top $(call build_top,$*); script $(or $($*_ELAB),syn/grt_elab.ys)'
 	@grep -q '^PASS' build/results/elab/elab.$* || { \
-	  sed -n '/^== loops/,/^== end/p' build/elab/$*.log | grep -E '^(== |grt_rename/|Warning: |    wire )' | grep -v '^== end'; \
+	  sed -n '/^== loops/,/^== end/p' build/elab/$*.log | grep -E '^(== |$(call build_top,$*)/|Warning: |    wire )' | grep -v '^== end'; \
 	  grep -E '^ERROR|error:' build/elab/$*.log; } | head -n 60 | sed 's/^/       /'
 
 # Synthesis through the OpenROAD flow scripts

@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers of the scheduler
