@@ -1,0 +1,245 @@
+// Load shadow slots and status
+
+module grt_sched_load
+  import grt_sched_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // Loads selected on the memory ports
+    input  grt_select_t      [NumLoadPorts-1:0] iq_load_select_sl,
+    // Load pipe
+    input  grt_load_status_t [NumLoadPorts-1:0] load_sched_status_ls,
+    input  grt_fill_t        [   FillPorts-1:0] mem_load_fill_ls,
+    input  grt_squash_t                         sched_load_squash_ex,
+    // Shadow slot of this cycle's load and the masks
+    output grt_shadow_slot_t [NumLoadPorts-1:0] load_all_slot_sl,
+    output grt_spec_t                           load_all_cancel_cm,
+    output grt_spec_t                           load_all_confirm_cm,
+    output grt_load_result_t [NumLoadPorts-1:0] load_iq_result_cm
+);
+
+  // The status of a load selected in cycle X arrives in X+4
+  localparam int unsigned StatusDelay = 4;
+
+  typedef struct packed {
+    logic             valid;
+    grt_shadow_slot_t slot;
+  } track_t;
+
+  typedef struct packed {
+    grt_rob_t  rob;
+    grt_spec_t spec;
+  } record_t;
+
+  typedef struct packed {
+    grt_shadow_slot_t slot;
+    grt_load_kind_e   kind;
+    grt_fill_id_t     fill_id;
+    logic             filled;
+  } status_t;
+
+  // Slot counters
+  grt_shadow_slot_t [NumLoadPorts-1:0] slot_q;
+
+  // Load slot records, one per bit of the speculation vector
+  logic [SpecBits-1:0] record_valid_q;
+  logic [SpecBits-1:0] record_valid_d;
+  logic [SpecBits-1:0] record_live;
+  logic [SpecBits-1:0] record_write;
+  logic [SpecBits-1:0] record_clear;
+  logic [SpecBits-1:0] record_enable;
+  record_t [SpecBits-1:0] record_q;
+  record_t [SpecBits-1:0] record_d;
+
+  // Loads of this cycle and their place in the status pipeline
+  logic [NumLoadPorts-1:0] load_take;
+  track_t [NumLoadPorts-1:0][StatusDelay-1:0] track_q;
+  track_t [NumLoadPorts-1:0] track_status;
+
+  // Registered statuses and masks
+  logic [NumLoadPorts-1:0] status_take;
+  logic [NumLoadPorts-1:0] status_valid_q;
+  status_t [NumLoadPorts-1:0] status_q;
+  status_t [NumLoadPorts-1:0] status_d;
+  grt_spec_t cancel_d;
+  grt_spec_t confirm_d;
+  grt_spec_t cancel_q;
+  grt_spec_t confirm_q;
+
+  // Match a fill identifier against the fills of this cycle
+  function automatic logic fill_hit(grt_fill_t [FillPorts-1:0] fill, grt_fill_id_t fill_id);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned f = 0; f < FillPorts; f++) begin
+      hit |= fill[f].valid && (fill[f].fill_id == fill_id);
+    end
+    return hit;
+  endfunction
+
+  // Count shadow slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+        if (slot_q[p] == grt_shadow_slot_t'(ShadowSlots - 1)) begin
+          slot_q[p] <= '0;
+        end else begin
+          slot_q[p] <= slot_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign load_all_slot_sl = slot_q;
+
+  // Take this cycle's loads
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      load_take[p] = iq_load_select_sl[p].valid && (iq_load_select_sl[p].op_class == GRT_CLASS_LOAD)
+          && !squashed(iq_load_select_sl[p].rob, sched_load_squash_ex);
+    end
+  end
+
+  // Track each load until its status
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+        track_q[p][0] <= '{valid: load_take[p], slot: slot_q[p]};
+        for (int unsigned k = 1; k < StatusDelay; k++) begin
+          track_q[p][k] <= track_q[p][k-1];
+        end
+      end
+    end
+  end
+
+  // Accept a status only for a record that stays live through this cycle
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      track_status[p] = track_q[p][StatusDelay-1];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      status_take[p] = load_sched_status_ls[p].valid && track_status[p].valid
+          && record_live[p*ShadowSlots+int'(track_status[p].slot)];
+      status_d[p].slot = track_status[p].slot;
+      status_d[p].kind = load_sched_status_ls[p].kind;
+      status_d[p].fill_id = load_sched_status_ls[p].fill_id;
+      status_d[p].filled = (load_sched_status_ls[p].kind == GRT_LOAD_MISS) &&
+          fill_hit(mem_load_fill_ls, load_sched_status_ls[p].fill_id);
+    end
+  end
+
+  // Decode the masks of the next cycle
+  // Every kind other than a hit cancels, so that an unknown kind never confirms a load.
+  always_comb begin
+    cancel_d  = '0;
+    confirm_d = '0;
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      for (int unsigned k = 0; k < ShadowSlots; k++) begin
+        if (status_take[p] && (track_status[p].slot == grt_shadow_slot_t'(k))) begin
+          if (load_sched_status_ls[p].kind == GRT_LOAD_HIT) begin
+            confirm_d[p*ShadowSlots+k] = 1'b1;
+          end else begin
+            cancel_d[p*ShadowSlots+k] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_valid_q <= '0;
+      cancel_q       <= '0;
+      confirm_q      <= '0;
+    end else begin
+      status_valid_q <= status_take;
+      cancel_q       <= cancel_d;
+      confirm_q      <= confirm_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      if (status_take[p]) begin
+        status_q[p] <= status_d[p];
+      end
+    end
+  end
+
+  // Drive the masks and each load's own result
+  assign load_all_cancel_cm  = cancel_q;
+  assign load_all_confirm_cm = confirm_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      load_iq_result_cm[p].valid = status_valid_q[p];
+      load_iq_result_cm[p].slot = status_q[p].slot;
+      load_iq_result_cm[p].kind = status_q[p].kind;
+      load_iq_result_cm[p].fill_id = status_q[p].fill_id;
+      load_iq_result_cm[p].filled  = status_q[p].filled || ((status_q[p].kind == GRT_LOAD_MISS)
+          && fill_hit(mem_load_fill_ls, status_q[p].fill_id));
+    end
+  end
+
+  // Age the records
+  // A record without an accepted status is cleared in the status cycle. One with a status
+  // stays live through the mask cycle, so that the masks name only live slots.
+  always_comb begin
+    for (int unsigned b = 0; b < SpecBits; b++) begin
+      record_live[b] = record_valid_q[b] && !(|(record_q[b].spec & cancel_q)) &&
+          !squashed(record_q[b].rob, sched_load_squash_ex);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < SpecBits; b++) begin
+      record_d[b].rob  = record_q[b].rob;
+      record_d[b].spec = record_q[b].spec & ~confirm_q;
+    end
+    record_write = '0;
+    record_clear = '0;
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      for (int unsigned k = 0; k < ShadowSlots; k++) begin
+        if (slot_q[p] == grt_shadow_slot_t'(k)) begin
+          record_write[p*ShadowSlots+k] = load_take[p];
+          if (load_take[p]) begin
+            record_d[p*ShadowSlots+k].rob  = iq_load_select_sl[p].rob;
+            record_d[p*ShadowSlots+k].spec = iq_load_select_sl[p].spec;
+          end
+        end
+        if (track_status[p].valid && !status_take[p] && (track_status[p].slot == grt_shadow_slot_t'(k)))
+        begin
+          record_clear[p*ShadowSlots+k] = 1'b1;
+        end
+        if (status_valid_q[p] && (status_q[p].slot == grt_shadow_slot_t'(k))) begin
+          record_clear[p*ShadowSlots+k] = 1'b1;
+        end
+      end
+    end
+    record_valid_d = (record_live & ~record_clear) | record_write;
+    record_enable  = record_write | record_valid_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= '0;
+    end else begin
+      record_valid_q <= record_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < SpecBits; b++) begin
+      if (record_enable[b]) begin
+        record_q[b] <= record_d[b];
+      end
+    end
+  end
+
+endmodule
