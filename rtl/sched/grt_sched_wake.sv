@@ -1,0 +1,610 @@
+// Wakeup timing and confirmation delay
+
+module grt_sched_wake
+  import grt_sched_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // Selects and load slots
+    input grt_select_t [NumPorts-1:0] iq_wake_select_sl,
+    input grt_shadow_slot_t [NumLoadPorts-1:0] load_wake_slot_sl,
+    // Variable-latency notices
+    input grt_rob_ref_t [NumDividers-1:0] exec_wake_notice_ex,
+    // Masks and squash of this cycle
+    input grt_spec_t load_wake_cancel_cm,
+    input grt_spec_t load_wake_confirm_cm,
+    input grt_squash_t sched_wake_squash_ex,
+    // Broadcasts, delay line and class eligibility
+    output grt_bcast_t [NumDomains-1:0][WbPorts-1:0] wake_all_bcast_bc,
+    output grt_bcast_t [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] wake_dispatch_delay_dl,
+    output grt_class_mask_t [NumPorts-1:0] wake_iq_class_ready_sl,
+    // Confirmed wakeups
+    output grt_sched_wakeup_t [NumDomains-1:0][WbPorts-1:0] sched_rename_wakeup_dl
+);
+
+  // Reservation bit k in cycle t stands for the writeback slot t+k
+  localparam int unsigned ReserveBits = MaxFixedLatency - 1;
+  // Loads broadcast from the last stage of their own pipeline
+  localparam int unsigned LoadStages = MaxFixedLatency - 1;
+  localparam int unsigned LastDelay = DelayStages - 1;
+
+  typedef struct packed {
+    grt_sched_tag_t tag;
+    grt_spec_t      spec;
+    grt_rob_t       rob;
+  } payload_t;
+
+  typedef struct packed {
+    grt_sched_domain_e domain;
+    payload_t          payload;
+  } load_payload_t;
+
+  typedef struct packed {
+    grt_sched_dest_t dest;
+    grt_rob_t        rob;
+    grt_spec_t       spec;
+  } divide_t;
+
+  typedef logic [ReserveBits:1] reserve_t;
+
+  // Check sizes
+  if (WbNotice < 2 || WbNotice > ReserveBits + 1 || DelayStages < 2 || MaxFixedLatency < 2)
+  begin : g_size_check
+    $error("grt_sched_wake: unsupported WbNotice, DelayStages or MaxFixedLatency");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port tables
+  // The tables are evaluated at elaboration alone, so they are left out of line coverage.
+
+  /* verilator coverage_off */
+
+  // Domain of the register a class writes, loads by their destination
+  function automatic grt_sched_domain_e result_domain(grt_sched_class_e op_class,
+                                                      grt_sched_domain_e dest_domain);
+    case (op_class)
+      GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV: return GRT_SCHED_FP;
+      GRT_CLASS_LOAD: return dest_domain;
+      default: return GRT_SCHED_INT;
+    endcase
+  endfunction
+
+  // True for a class that a port takes and that writes back after a fixed latency
+  function automatic logic fixed_result(grt_sched_port_e port, grt_sched_class_e op_class);
+    return class_queues(op_class) [port] && !class_variable(op_class) &&
+        (class_latency(op_class) > 0) && (op_class != GRT_CLASS_LOAD);
+  endfunction
+
+  // Writeback port of a fixed or divide class on its port, in its own domain
+  function automatic int unsigned class_wb(grt_sched_port_e port, grt_sched_class_e op_class);
+    return result_wb_port(port, op_class, result_domain(op_class, GRT_SCHED_INT));
+  endfunction
+
+  function automatic int unsigned class_domain(grt_sched_class_e op_class);
+    return int'(result_domain(op_class, GRT_SCHED_INT));
+  endfunction
+
+  // True for a port whose every class has a latency of one
+  function automatic logic port_single(grt_sched_port_e port);
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (class_queues(
+              grt_sched_class_e'(c)
+          ) [port] && (class_variable(
+              grt_sched_class_e'(c)
+          ) || class_latency(
+              grt_sched_class_e'(c)
+          ) != 1)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Port whose single-cycle classes drive a bus, NumPorts for none
+  function automatic int unsigned single_port(int unsigned domain, int unsigned wb);
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (fixed_result(
+                grt_sched_port_e'(p), grt_sched_class_e'(c)
+            ) && class_latency(
+                grt_sched_class_e'(c)
+            ) == 1 && class_domain(
+                grt_sched_class_e'(c)
+            ) == domain && class_wb(
+                grt_sched_port_e'(p), grt_sched_class_e'(c)
+            ) == wb) begin
+          return p;
+        end
+      end
+    end
+    return NumPorts;
+  endfunction
+
+  // Class and port of each divider
+  function automatic int unsigned divider_class(int unsigned divider);
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (class_variable(
+              grt_sched_class_e'(c)
+          ) && class_divider(
+              grt_sched_class_e'(c)
+          ) == divider) begin
+        return c;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned divider_port(int unsigned divider);
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (class_queues(grt_sched_class_e'(divider_class(divider))) [p]) begin
+        return p;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Latency pipeline depth of a bus, past the single-cycle and load results
+  function automatic int unsigned pending_depth(int unsigned domain, int unsigned wb);
+    int unsigned depth;
+    depth = 0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (fixed_result(
+                grt_sched_port_e'(p), grt_sched_class_e'(c)
+            ) && class_latency(
+                grt_sched_class_e'(c)
+            ) > 1 && class_domain(
+                grt_sched_class_e'(c)
+            ) == domain && class_wb(
+                grt_sched_port_e'(p), grt_sched_class_e'(c)
+            ) == wb) begin
+          depth = (class_latency(grt_sched_class_e'(c)) - 1 > depth) ?
+              class_latency(grt_sched_class_e'(c)) - 1 : depth;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < NumDividers; i++) begin
+      if (class_domain(
+              grt_sched_class_e'(divider_class(i))
+          ) == domain && class_wb(
+              grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i))
+          ) == wb) begin
+        depth = (WbNotice - 1 > depth) ? WbNotice - 1 : depth;
+      end
+    end
+    return depth;
+  endfunction
+
+  // Load port that writes back on a bus, NumLoadPorts for none
+  function automatic int unsigned load_bus_port(grt_sched_domain_e domain, int unsigned wb);
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      if (result_wb_port(
+              grt_sched_port_e'(int'(GRT_PORT_M0) + l), GRT_CLASS_LOAD, domain
+          ) == wb) begin
+        return l;
+      end
+    end
+    return NumLoadPorts;
+  endfunction
+
+  /* verilator coverage_on */
+
+  // Drop a cancelled or squashed entry and clear its confirmed bits
+  function automatic grt_bcast_t age(grt_bcast_t entry, grt_spec_t cancel, grt_spec_t confirm,
+                                     grt_squash_t squash);
+    age       = entry;
+    age.valid = entry.valid && !(|(entry.spec & cancel)) && !squashed(entry.rob, squash);
+    age.spec  = entry.spec & ~confirm;
+  endfunction
+
+  function automatic grt_bcast_t bcast_of(logic valid, payload_t payload);
+    return '{valid: valid, tag: payload.tag, spec: payload.spec, rob: payload.rob};
+  endfunction
+
+
+  // ---------------------------------------------------------------------------
+  // Divider records
+
+  logic    [NumDividers-1:0] divide_valid_q;
+  logic    [NumDividers-1:0] divide_valid_d;
+  logic    [NumDividers-1:0] divide_take;
+  logic    [NumDividers-1:0] divide_live;
+  logic    [NumDividers-1:0] divide_enable;
+  logic    [NumDividers-1:0] notice_hit;
+  divide_t [NumDividers-1:0] divide_q;
+  divide_t [NumDividers-1:0] divide_d;
+  grt_bcast_t [NumDividers-1:0] notice_bcast;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumDividers; i++) begin
+      automatic grt_select_t select = iq_wake_select_sl[divider_port(i)];
+
+      // Match the notice
+      notice_hit[i] = divide_valid_q[i] && exec_wake_notice_ex[i].valid
+          && (exec_wake_notice_ex[i].rob == divide_q[i].rob);
+      notice_bcast[i] = age(
+        '{
+            valid: notice_hit[i] && divide_q[i].dest.valid,
+            tag: divide_q[i].dest.tag,
+            spec: divide_q[i].spec,
+            rob: divide_q[i].rob
+        },
+        load_wake_cancel_cm,
+        load_wake_confirm_cm,
+        sched_wake_squash_ex
+      );
+
+      // Start, age and end the record
+      divide_take[i] = select.valid && (select.op_class == grt_sched_class_e'(divider_class(i))) &&
+          !squashed(select.rob, sched_wake_squash_ex);
+      divide_live[i] = divide_valid_q[i] && !(|(divide_q[i].spec & load_wake_cancel_cm))
+          && !squashed(divide_q[i].rob, sched_wake_squash_ex);
+      divide_valid_d[i] = divide_take[i] || (divide_live[i] && !notice_hit[i]);
+      divide_enable[i] = divide_take[i] || divide_valid_q[i];
+      divide_d[i] = divide_q[i];
+      divide_d[i].spec = divide_q[i].spec & ~load_wake_confirm_cm;
+      if (divide_take[i]) begin
+        divide_d[i] = '{dest: select.dest, rob: select.rob, spec: select.spec};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      divide_valid_q <= '0;
+    end else begin
+      divide_valid_q <= divide_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < NumDividers; i++) begin
+      if (divide_enable[i]) begin
+        divide_q[i] <= divide_d[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Writeback slot reservations
+
+  reserve_t [NumDomains-1:0][WbPorts-1:0] reserve_q;
+  reserve_t [NumDomains-1:0][WbPorts-1:0] reserve_d;
+
+  // Reserve each fixed result's slot and each notice's slot
+  // The domain comes from the class, so that a micro-op without a destination still
+  // reserves its slot on the right port.
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned w = 0; w < WbPorts; w++) begin
+        reserve_d[d][w] = reserve_t'(reserve_q[d][w][ReserveBits:2]);
+      end
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (fixed_result(
+                grt_sched_port_e'(p), grt_sched_class_e'(c)
+            ) && class_latency(
+                grt_sched_class_e'(c)
+            ) > 1) begin
+          if (iq_wake_select_sl[p].valid && (iq_wake_select_sl[p].op_class == grt_sched_class_e'(c))) begin
+            reserve_d[class_domain(grt_sched_class_e'(c))][
+                class_wb(grt_sched_port_e'(p), grt_sched_class_e'(c))][
+                class_latency(grt_sched_class_e'(c))-1] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int unsigned i = 0; i < NumDividers; i++) begin
+      if (notice_hit[i]) begin
+        reserve_d[class_domain(grt_sched_class_e'(divider_class(i)))][
+            class_wb(grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i)))][
+            WbNotice-1] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_q <= '0;
+    end else begin
+      reserve_q <= reserve_d;
+    end
+  end
+
+  // Mark the classes whose slot and divider are free
+  // Loads and stores need no check, because only a load's own port writes back on its ports.
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        wake_iq_class_ready_sl[p][c] = 1'b0;
+        if (class_queues(grt_sched_class_e'(c)) [p]) begin
+          if (class_variable(grt_sched_class_e'(c))) begin
+            wake_iq_class_ready_sl[p][c] = !divide_valid_q[class_divider(grt_sched_class_e'(c))];
+          end else if (!fixed_result(
+                  grt_sched_port_e'(p), grt_sched_class_e'(c)
+              ) || class_latency(
+                  grt_sched_class_e'(c)
+              ) > ReserveBits) begin
+            wake_iq_class_ready_sl[p][c] = 1'b1;
+          end else begin
+            wake_iq_class_ready_sl[p][c] = !reserve_q[class_domain(grt_sched_class_e'(c))][
+                class_wb(grt_sched_port_e'(p), grt_sched_class_e'(c))][
+                class_latency(grt_sched_class_e'(c))];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Load pipelines
+
+  logic          [NumLoadPorts-1:0][LoadStages-1:0] load_valid_q;
+  logic          [NumLoadPorts-1:0][LoadStages-1:0] load_valid_d;
+  load_payload_t [NumLoadPorts-1:0][LoadStages-1:0] load_q;
+  load_payload_t [NumLoadPorts-1:0][LoadStages-1:0] load_d;
+
+  // Add each load's own shadow bit and age the pipeline
+  always_comb begin
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      automatic grt_select_t select = iq_wake_select_sl[int'(GRT_PORT_M0)+l];
+      automatic grt_bcast_t  entry;
+
+      entry.valid = select.valid && (select.op_class == GRT_CLASS_LOAD) && select.dest.valid;
+      entry.tag   = select.dest.tag;
+      entry.spec  = select.spec;
+      entry.rob   = select.rob;
+      for (int unsigned k = 0; k < ShadowSlots; k++) begin
+        if (load_wake_slot_sl[l] == grt_shadow_slot_t'(k)) begin
+          entry.spec[l*ShadowSlots+k] = 1'b1;
+        end
+      end
+      entry = age(entry, load_wake_cancel_cm, load_wake_confirm_cm, sched_wake_squash_ex);
+      load_valid_d[l][0] = entry.valid;
+      load_d[l][0] = '{
+          domain: select.dest.domain,
+          payload: '{tag: entry.tag, spec: entry.spec, rob: entry.rob}
+      };
+
+      for (int unsigned k = 1; k < LoadStages; k++) begin
+        entry = age(
+          bcast_of(
+            load_valid_q[l][k-1], load_q[l][k-1].payload
+          ),
+          load_wake_cancel_cm,
+          load_wake_confirm_cm,
+          sched_wake_squash_ex
+        );
+        load_valid_d[l][k] = entry.valid;
+        load_d[l][k] = '{
+            domain: load_q[l][k-1].domain,
+            payload: '{tag: entry.tag, spec: entry.spec, rob: entry.rob}
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q <= '0;
+    end else begin
+      load_valid_q <= load_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      for (int unsigned k = 0; k < LoadStages; k++) begin
+        if (load_valid_d[l][k]) begin
+          load_q[l][k] <= load_d[l][k];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Latency pipelines and broadcast buses
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_domain
+    for (genvar w = 0; w < WbPorts; w++) begin : g_bus
+      localparam int unsigned Depth = pending_depth(d, w);
+      localparam int unsigned SinglePort = single_port(d, w);
+      localparam int unsigned LoadPort = load_bus_port(grt_sched_domain_e'(d), w);
+
+      grt_bcast_t timed;
+
+      // Results that reach the bus through a latency pipeline
+      if (Depth > 0) begin : g_pending
+        logic       [Depth-1:0] pending_valid_q;
+        logic       [Depth-1:0] pending_valid_d;
+        payload_t   [Depth-1:0] pending_q;
+        payload_t   [Depth-1:0] pending_d;
+        grt_bcast_t [  Depth:0] pending_now;
+
+        // Shift toward the bus and enter new results at the stage of their latency
+        always_comb begin
+          for (int unsigned j = 0; j < Depth; j++) begin
+            pending_now[j] = bcast_of(pending_valid_q[j], pending_q[j]);
+          end
+          pending_now[Depth] = '0;
+          for (int unsigned j = 0; j < Depth; j++) begin
+            automatic grt_bcast_t entry = pending_now[j+1];
+            for (int unsigned p = 0; p < NumPorts; p++) begin
+              for (int unsigned c = 0; c < NumClasses; c++) begin
+                if (fixed_result(
+                        grt_sched_port_e'(p), grt_sched_class_e'(c)
+                    ) && class_latency(
+                        grt_sched_class_e'(c)
+                    ) == j + 2 && class_domain(
+                        grt_sched_class_e'(c)
+                    ) == d && class_wb(
+                        grt_sched_port_e'(p), grt_sched_class_e'(c)
+                    ) == w) begin
+                  if (iq_wake_select_sl[p].valid && (iq_wake_select_sl[p].op_class == grt_sched_class_e'(c))
+                      && iq_wake_select_sl[p].dest.valid) begin
+                    entry = '{
+                        valid: 1'b1,
+                        tag: iq_wake_select_sl[p].dest.tag,
+                        spec: iq_wake_select_sl[p].spec,
+                        rob: iq_wake_select_sl[p].rob
+                    };
+                  end
+                end
+              end
+            end
+            for (int unsigned i = 0; i < NumDividers; i++) begin
+              if (j + 2 == WbNotice && class_domain(
+                      grt_sched_class_e'(divider_class(i))
+                  ) == d && class_wb(
+                      grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i))
+                  ) == w && notice_bcast[i].valid) begin
+                entry = notice_bcast[i];
+              end
+            end
+            entry = age(entry, load_wake_cancel_cm, load_wake_confirm_cm, sched_wake_squash_ex);
+            pending_valid_d[j] = entry.valid;
+            pending_d[j] = '{tag: entry.tag, spec: entry.spec, rob: entry.rob};
+          end
+        end
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            pending_valid_q <= '0;
+          end else begin
+            pending_valid_q <= pending_valid_d;
+          end
+        end
+
+        always_ff @(posedge clk_i) begin
+          for (int unsigned j = 0; j < Depth; j++) begin
+            if (pending_valid_d[j]) begin
+              pending_q[j] <= pending_d[j];
+            end
+          end
+        end
+
+        assign timed = pending_now[0];
+      end else if (LoadPort < NumLoadPorts) begin : g_load
+        assign timed = bcast_of(
+            load_valid_q[LoadPort][LoadStages-1]
+                                && (load_q[LoadPort][LoadStages-1].domain == grt_sched_domain_e'(d)),
+            load_q[LoadPort][LoadStages-1].payload
+        );
+      end else begin : g_none
+        assign timed = '0;
+      end
+
+      // Put a single-cycle select straight on the bus, ahead of the registered results
+      // This is the one path of the wakeup loop, so it is kept to the select's valid and
+      // destination. A select squashed in this cycle still broadcasts and is dropped on entry
+      // to the delay line.
+      if (SinglePort < NumPorts) begin : g_single
+        logic single_valid;
+
+        if (port_single(grt_sched_port_e'(SinglePort))) begin : g_all
+          assign single_valid = iq_wake_select_sl[SinglePort].valid && iq_wake_select_sl[SinglePort].dest.valid;
+        end else begin : g_class
+          assign single_valid = iq_wake_select_sl[SinglePort].valid && iq_wake_select_sl[SinglePort].dest.valid
+              && (class_latency(
+              iq_wake_select_sl[SinglePort].op_class
+          ) == 1);
+        end
+        assign wake_all_bcast_bc[d][w] = single_valid ?
+            '{
+                valid: 1'b1,
+                tag: iq_wake_select_sl[SinglePort].dest.tag,
+                spec: iq_wake_select_sl[SinglePort].spec,
+                rob: iq_wake_select_sl[SinglePort].rob
+            }
+            : timed;
+      end else begin : g_timed
+        assign wake_all_bcast_bc[d][w] = timed;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delay line
+
+  logic           [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] delay_valid_q;
+  logic           [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] delay_valid_d;
+  payload_t       [  LastDelay-1:0][NumDomains-1:0][WbPorts-1:0] delay_q;
+  grt_bcast_t     [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] delay_d;
+  grt_sched_tag_t [ NumDomains-1:0][   WbPorts-1:0]              delay_last_tag_q;
+
+  // Age every stage with the masks and squash of this cycle
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned w = 0; w < WbPorts; w++) begin
+        delay_d[0][d][w] = age(wake_all_bcast_bc[d][w], load_wake_cancel_cm, load_wake_confirm_cm,
+                               sched_wake_squash_ex);
+        for (int unsigned k = 1; k < DelayStages; k++) begin
+          delay_d[k][d][w] = age(
+            bcast_of(
+              delay_valid_q[k-1][d][w], delay_q[k-1][d][w]
+            ),
+            load_wake_cancel_cm,
+            load_wake_confirm_cm,
+            sched_wake_squash_ex
+          );
+        end
+        for (int unsigned k = 0; k < DelayStages; k++) begin
+          delay_valid_d[k][d][w] = delay_d[k][d][w].valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+    end else begin
+      delay_valid_q <= delay_valid_d;
+    end
+  end
+
+  // Keep only the tag in the last stage
+  // Every bit of a vector is confirmed or cancelled before the last stage, and a squash in
+  // the cycle a wakeup leaves no longer stops it, so vector and index are not stored there.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned w = 0; w < WbPorts; w++) begin
+        for (int unsigned k = 0; k < LastDelay; k++) begin
+          if (delay_valid_d[k][d][w]) begin
+            delay_q[k][d][w] <= '{
+                tag: delay_d[k][d][w].tag,
+                spec: delay_d[k][d][w].spec,
+                rob: delay_d[k][d][w].rob
+            };
+          end
+        end
+        if (delay_valid_d[LastDelay][d][w]) begin
+          delay_last_tag_q[d][w] <= delay_d[LastDelay][d][w].tag;
+        end
+      end
+    end
+  end
+
+  // Drive the delay line and the confirmed wakeups
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned w = 0; w < WbPorts; w++) begin
+        for (int unsigned k = 0; k < LastDelay; k++) begin
+          wake_dispatch_delay_dl[k][d][w] = bcast_of(delay_valid_q[k][d][w], delay_q[k][d][w]);
+        end
+        wake_dispatch_delay_dl[LastDelay][d][w] = '{
+            valid: delay_valid_q[LastDelay][d][w],
+            tag: delay_last_tag_q[d][w],
+            spec: '0,
+            rob: '0
+        };
+        sched_rename_wakeup_dl[d][w] = '{
+            valid: delay_valid_q[LastDelay][d][w],
+            tag: delay_last_tag_q[d][w]
+        };
+      end
+    end
+  end
+
+endmodule
