@@ -29,6 +29,7 @@ TBV_TESTS := $(TB_TESTS) random_vector
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 BUSY_TESTS := random wakeup_alloc bypass reset
+WAKE_TESTS := random divider delay_squash reset
 FORMAL_SIM_TESTS := random
 
 # Known issues, one check name per line with its reason
@@ -52,7 +53,7 @@ SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 
 LINT_BUILDS := scalar small checkers vector
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
-  $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
+  $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(WAKE_TESTS:%=wake.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
@@ -63,7 +64,8 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
 .PHONY: pnr pnr-run gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
-.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-formal_sim synth-run sta sta-check sta-run
+.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-formal_sim
+.PHONY: synth-run sta sta-check sta-run
 
 all: ci
 
@@ -123,6 +125,9 @@ build-mvelim:
 build-busy:
 	@$(call build,busy_tb,grt_busy_tb,-f dv/unit/busy.f)
 
+build-wake:
+	@$(call build,wake_tb,grt_sched_wake_tb,-f dv/sched_unit/wake.f)
+
 build-formal_sim:
 	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
 
@@ -154,6 +159,9 @@ test-mvelim.%: build-mvelim
 
 test-busy.%: build-busy
 	@$(call run_test,busy.$*,build/busy_tb/grt_busy_tb,$*)
+
+test-wake.%: build-wake
+	@$(call run_test,wake.$*,build/wake_tb/grt_sched_wake_tb,$*)
 
 # Spike replay
 # A failed or missing trace rule removes the trace, so both replays of that program fail on the missing file.
@@ -454,7 +462,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls
+	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
