@@ -1,2 +1,4 @@
 rtl/sched/checkers/grt_sched_dispatch_checker.sv
+rtl/sched/checkers/grt_sched_wake_checker.sv
+rtl/sched/checkers/grt_sched_load_checker.sv
 rtl/sched/checkers/grt_sched_checker.sv

@@ -128,10 +128,15 @@ module grt_sched_checker
       int unsigned latency;
       int unsigned wb;
       int unsigned domain;
-      select = iq_wake_select_sl[port];
+      select  = iq_wake_select_sl[port];
       latency = class_latency(select.op_class);
-      wb = result_wb_port(grt_sched_port_e'(port), select.op_class, select.dest.domain);
-      domain = (select.dest.domain == GRT_SCHED_FP) ? 1 : 0;
+      unique case (select.op_class)
+        GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV: domain = 1;
+        GRT_CLASS_LOAD: domain = (select.dest.domain == GRT_SCHED_FP) ? 1 : 0;
+        default: domain = 0;
+      endcase
+      wb = result_wb_port(grt_sched_port_e'(port), select.op_class,
+                          domain != 0 ? GRT_SCHED_FP : GRT_SCHED_INT);
       if (select.valid && select.dest.valid && latency != 0) begin
         slot_clash |= slot_new[domain][wb][latency] || slot_taken_q[domain][wb][latency];
         slot_new[domain][wb][latency] = 1'b1;
