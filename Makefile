@@ -61,6 +61,10 @@ sched_checkers_SLANG_WAIVERS := $(sched_SLANG_WAIVERS)
 # Elaboration script of each build
 sched_ELAB := syn/grt_sched_elab.ys
 
+# A space, for joining words
+empty :=
+space := $(empty) $(empty)
+
 # Tools
 VERILATOR_LINT := verilator --lint-only -Wall rtl/grt_lint.vlt
 VERILATOR_SIM := verilator --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) rtl/grt_lint.vlt
@@ -83,7 +87,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: pnr pnr-run gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-formal_sim
-.PHONY: synth-run sta sta-check sta-run
+.PHONY: synth-run synth-sched sta sta-check sta-run
 
 all: ci
 
@@ -248,13 +252,24 @@ scalar_FF_LIMIT := 14000
 vector_FF_LIMIT := 18000
 scalar_STA_REPORT := build/sta/grt_rename_sta.rpt
 vector_STA_REPORT := build/sta/grt_rename_vector_sta.rpt
+# The issue scheduler is a design of its own, with its own constraints, timing script and stages.
+# It synthesizes through make synth-sched, outside make synth.
+sched_VARIANT := sched
+sched_DESIGN := grt_sched
+sched_FF_LIMIT := 14400
+sched_STA_REPORT := build/sta/grt_sched_sta.rpt
+sched_STA_SCRIPT := syn/grt_sched_sta.tcl
+sched_STA_STAGES := select_loop queue_write arrival delay_line broadcast ports
+SYNTH_DESIGN = $(or $($(SYNTH_BUILD)_DESIGN),grt_rename)
+STA_SCRIPT = $(or $($(SYNTH_BUILD)_STA_SCRIPT),syn/grt_sta.tcl)
+STA_STAGES = $(or $($(SYNTH_BUILD)_STA_STAGES),S1 S2 retirement recovery handshake)
 # Call the flow and name its folders, given the kind of folder and the variant
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk
-flow_dir = build/orfs/$(1)/asap7/grt_rename/$(2)
+flow_dir = build/orfs/$(1)/asap7/$(or $(3),grt_rename)/$(2)
 SCALAR_NETLIST := $(call flow_dir,results,base)/1_2_yosys.v
 ORFS = $(FLOW_MAKE) FLOW_VARIANT=$($(SYNTH_BUILD)_VARIANT)
-ORFS_REPORTS = $(call flow_dir,reports,$($(SYNTH_BUILD)_VARIANT))
-ORFS_RESULTS = $(call flow_dir,results,$($(SYNTH_BUILD)_VARIANT))
+ORFS_REPORTS = $(call flow_dir,reports,$($(SYNTH_BUILD)_VARIANT),$(SYNTH_DESIGN))
+ORFS_RESULTS = $(call flow_dir,results,$($(SYNTH_BUILD)_VARIANT),$(SYNTH_DESIGN))
 SYNTH_STAT = $(ORFS_REPORTS)/synth_stat.txt
 FF_LIMIT = $($(SYNTH_BUILD)_FF_LIMIT)
 
@@ -262,6 +277,9 @@ synth:
 	@rm -rf build/results/synth
 	@$(SUBMAKE) -j2 -Otarget $(SYNTH_BUILDS:%=synth-check.%)
 	@$(SUMMARY) synth $(SUMMARY_END)
+
+synth-sched:
+	@$(SUBMAKE) SYNTH_BUILDS=sched synth
 
 synth-check.%:
 	@$(CHECK) synth synth.$* --timeout 3600 -- $(SUBMAKE) SYNTH_BUILD=$* synth-run
@@ -276,7 +294,7 @@ synth-check.%:
 synth-run:
 	$(ORFS) clean_synth
 	$(ORFS) -j1 synth
-	@bits=$$(awk '/^=== / { top = ($$2 == "grt_rename") } \
+	@bits=$$(awk '/^=== / { top = ($$2 == "$(SYNTH_DESIGN)") } \
 	  top && $$1 ~ /^[0-9]+$$/ && $$NF == "cells" { seen = 1 } \
 	  top && $$1 ~ /^[0-9]+$$/ && $$NF ~ /^(DFF|SDF)/ { n = 1; \
 	    if (match($$NF, /H[0-9]+V[0-9]+X/)) { split(substr($$NF, RSTART + 1, RLENGTH - 2), hv, "V"); n = hv[1] * hv[2] } \
@@ -363,15 +381,15 @@ sta-run:
 	bc=$$($(ORFS) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
 	if [ -z "$$wc" ] || [ -z "$$bc" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
 	echo "sta on $(ORFS_RESULTS)/1_2_yosys.v, report in $(STA_REPORT)"; \
-	env STA_NETLIST=$(ORFS_RESULTS)/1_2_yosys.v STA_SDC=$(ROOT)/syn/grt_rename.sdc \
+	env STA_NETLIST=$(ORFS_RESULTS)/1_2_yosys.v STA_SDC=$(ROOT)/syn/$(SYNTH_DESIGN).sdc \
 	  WC_LIB_FILES="$$wc" BC_LIB_FILES="$$bc" \
-	  sta -no_init -no_splash -exit syn/grt_sta.tcl > $(STA_REPORT) 2>&1
+	  sta -no_init -no_splash -exit $(STA_SCRIPT) > $(STA_REPORT) 2>&1
 	@awk '/^== summary/ { on = 1 } \
-	  on && /^stage (S1|S2|retirement|recovery|handshake): worst setup slack -?[0-9.]+ ps/ { stage[$$2] = 1; if ($$6 < 0) bad = 1 } \
+	  on && /^stage ($(subst $(space),|,$(STA_STAGES))): worst setup slack -?[0-9.]+ ps/ { stage[$$2] = 1; if ($$6 < 0) bad = 1 } \
 	  on && /^overall: worst setup slack -?[0-9.]+ ps/ { overall = 1; if ($$5 < 0) bad = 1 } \
 	  /^== end/ { done = 1 } \
 	  END { n = 0; for (s in stage) n++; \
-	    if (!done || n != 5 || !overall) { print "timing summary incomplete in $(STA_REPORT)"; exit 1 } \
+	    if (!done || n != $(words $(STA_STAGES)) || !overall) { print "timing summary incomplete in $(STA_REPORT)"; exit 1 } \
 	    if (bad) { print "negative setup slack at WC, see $(STA_REPORT)"; exit 1 } }' $(STA_REPORT)
 
 # Gate-level checks of the synthesized scalar netlist, outside CI

@@ -7,8 +7,11 @@ ROOT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 # The flow's base variant is the scalar build, and FLOW_VARIANT=vector selects the vector build.
 # FLOW_VARIANT=small is the layout configuration: the scalar build at the small sizes of
 # GRT_SMALL, which keep every width of the group, retirement and walk paths.
+# FLOW_VARIANT=sched selects the issue scheduler, a design of its own.
 ifeq ($(FLOW_VARIANT),vector)
 FILE_LIST := $(ROOT_DIR)/rtl/grt_vector.f
+else ifeq ($(FLOW_VARIANT),sched)
+FILE_LIST := $(ROOT_DIR)/rtl/sched/grt_sched.f
 else
 FILE_LIST := $(ROOT_DIR)/rtl/grt_scalar.f
 endif
@@ -18,11 +21,15 @@ FILE_LIST_LINES += +define+GRT_SMALL
 endif
 
 # Design
+ifeq ($(FLOW_VARIANT),sched)
+export DESIGN_NAME = grt_sched
+else
 export DESIGN_NAME = grt_rename
+endif
 export PLATFORM = asap7
 export VERILOG_FILES = $(addprefix $(ROOT_DIR)/,$(filter-out +%,$(FILE_LIST_LINES)))
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(FILE_LIST_LINES)))
-export SDC_FILE = $(SYN_DIR)/grt_rename.sdc
+export SDC_FILE = $(SYN_DIR)/$(DESIGN_NAME).sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
