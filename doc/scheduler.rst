@@ -400,9 +400,10 @@ Eligibility and writeback slots
 -------------------------------
 
 A class is eligible on a port in cycle *s* only if its writeback slot, cycle *s* + *L* on its writeback port, is not already reserved in the registered reservations of that writeback port.
-The select of a fixed-latency class reserves its slot at the end of *s*.
+The select of a fixed-latency class with *L* > 1 reserves its slot at the end of *s*, with or without a destination.
+A latency of one needs no reservation, because no later select can reach the same slot.
 Two ports that share a writeback port never reach it with the same latency (I3 alu 1 and F0 FP-to-int 2 on int WB3), so every conflict is visible in a registered reservation before it can occur.
-A load reserves its slot *s* + 4 on the writeback port of its destination domain, and a store and a micro-op without a destination reserve nothing.
+Loads and stores neither reserve nor check a slot, because a load's writeback ports take results from its own port alone, and that port selects at most one micro-op per cycle.
 A reservation is not taken back when its micro-op is cancelled or squashed.
 
 A divide class is eligible only while its divider holds no divide.
