@@ -1,2 +1,6 @@
 `verilator_config
 // Lint waivers of the scheduler
+// The shared package also gives sizes that only the checkers read, or none of the RTL yet
+lint_off -rule UNUSEDPARAM -file "*/grt_sched_pkg.sv" -match "*'EntryBits'*"
+lint_off -rule UNUSEDPARAM -file "*/grt_sched_pkg.sv" -match "*'ReserveDepth'*"
+lint_off -rule UNUSEDPARAM -file "*/grt_sched_pkg.sv" -match "*'WbPortBits'*"
