@@ -29,6 +29,8 @@ TBV_TESTS := $(TB_TESTS) random_vector
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 BUSY_TESTS := random wakeup_alloc bypass reset
+# Issue queue tests, each on the build of its queue kind
+IQ_TESTS := random random_mem random_fp reset
 FORMAL_SIM_TESTS := random
 
 # Known issues, one check name per line with its reason
@@ -52,7 +54,7 @@ SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
 
 LINT_BUILDS := scalar small checkers vector
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
-  $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
+  $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(FORMAL_SIM_TESTS:%=formal_sim.%) $(IQ_TESTS:%=iq.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
@@ -64,6 +66,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: pnr pnr-run gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-formal_sim synth-run sta sta-check sta-run
+.PHONY: build-iq
 
 all: ci
 
@@ -123,6 +126,19 @@ build-mvelim:
 build-busy:
 	@$(call build,busy_tb,grt_busy_tb,-f dv/unit/busy.f)
 
+# One issue queue build per queue kind: ALU3, MEM0 and FP0
+IQ_KINDS := alu mem fp
+iq_alu_PORT := 3
+iq_mem_PORT := 4
+iq_fp_PORT := 6
+# Queue kind of each test
+iq_kind = $(if $(filter random_mem reset,$(1)),mem,$(if $(filter random_fp,$(1)),fp,alu))
+
+build-iq: $(IQ_KINDS:%=build-iq_%)
+
+build-iq_%:
+	@$(call build,iq_$*,grt_iq_tb,-GQueuePort=$(iq_$*_PORT) -f dv/sched_unit/iq.f)
+
 build-formal_sim:
 	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
 
@@ -154,6 +170,9 @@ test-mvelim.%: build-mvelim
 
 test-busy.%: build-busy
 	@$(call run_test,busy.$*,build/busy_tb/grt_busy_tb,$*)
+
+test-iq.%: build-iq
+	@$(call run_test,iq.$*,build/iq_$(call iq_kind,$*)/grt_iq_tb,$*)
 
 # Spike replay
 # A failed or missing trace rule removes the trace, so both replays of that program fail on the missing file.
@@ -454,7 +473,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls
+	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and

@@ -1,0 +1,606 @@
+// Issue queue
+
+module grt_iq
+  import grt_sched_pkg::*;
+#(
+    parameter grt_sched_port_e Port = GRT_PORT_I0
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    // Queue writes
+    input  grt_queue_write_t [QueueWrites-1:0]              dispatch_iq_write_qw,
+    output grt_entry_count_t                                iq_dispatch_free_qw,
+    // Wakeup and class readiness
+    input  grt_bcast_t       [ NumDomains-1:0][WbPorts-1:0] wake_iq_bcast_bc,
+    input  grt_class_mask_t                                 wake_iq_class_ready_sl,
+    // Load shadow
+    input  grt_spec_t                                       load_iq_cancel_cm,
+    input  grt_spec_t                                       load_iq_confirm_cm,
+    input  grt_shadow_slot_t                                load_iq_slot_sl,
+    input  grt_load_result_t                                load_iq_result_cm,
+    input  grt_fill_t        [  FillPorts-1:0]              mem_iq_fill_ls,
+    // Redirect and flush
+    input  grt_squash_t                                     sched_iq_squash_ex,
+    // Select and issue
+    output grt_select_t                                     iq_wake_select_sl,
+    output grt_sched_issue_t                                iq_exec_issue_is
+);
+
+  // ---------------------------------------------------------------------------
+  // Queue kind
+
+  localparam bit IsMem = (Port == GRT_PORT_M0) || (Port == GRT_PORT_M1);
+  localparam bit IsFp = (Port == GRT_PORT_F0) || (Port == GRT_PORT_F1);
+  localparam int unsigned EntrySources = IsFp ? 3 : 2;
+  localparam int unsigned NumEntries = QueueEntries;
+
+  // Classes this queue takes, in class order
+  function automatic logic port_takes(grt_sched_class_e op_class);
+    grt_queue_mask_t queues;
+    queues = class_queues(op_class);
+    return queues[Port];
+  endfunction
+
+  function automatic int unsigned port_class_count();
+    int unsigned count;
+    count = 0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (port_takes(grt_sched_class_e'(c))) count++;
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned PortClasses = port_class_count();
+  localparam int unsigned CodeBits = (PortClasses > 1) ? $clog2(PortClasses) : 1;
+  localparam int unsigned NumCodes = 2 ** CodeBits;
+
+  typedef logic [CodeBits-1:0] class_code_t;
+  typedef logic [NumCodes-1:0][3:0] class_list_t;
+
+  function automatic class_list_t port_class_list();
+    class_list_t list;
+    int unsigned count;
+    list  = '0;
+    count = 0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (port_takes(grt_sched_class_e'(c))) begin
+        list[count] = 4'(c);
+        count++;
+      end
+    end
+    return list;
+  endfunction
+
+  localparam class_list_t PortClassList = port_class_list();
+
+  function automatic class_code_t class_encode(grt_sched_class_e op_class);
+    class_code_t code;
+    code = '0;
+    for (int unsigned k = 0; k < PortClasses; k++) begin
+      if (op_class == grt_sched_class_e'(PortClassList[k])) code = CodeBits'(k);
+    end
+    return code;
+  endfunction
+
+  function automatic class_code_t load_code();
+    return class_encode(GRT_CLASS_LOAD);
+  endfunction
+
+  localparam class_code_t LoadCode = load_code();
+
+  // Destination domain of the classes outside the memory queues
+  function automatic grt_sched_domain_e class_dest_domain(grt_sched_class_e op_class);
+    return (op_class inside {GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV}) ?
+        GRT_SCHED_FP : GRT_SCHED_INT;
+  endfunction
+
+  // Source domains by queue kind, the memory data source taking the entry's data domain
+  function automatic grt_sched_domain_e source_domain(int unsigned source, logic data_fp);
+    if (IsFp) return GRT_SCHED_FP;
+    if (IsMem && source == 1 && data_fp) return GRT_SCHED_FP;
+    return GRT_SCHED_INT;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Entry storage
+
+  typedef struct packed {
+    logic           valid;
+    grt_sched_tag_t tag;
+    logic           ready;
+    grt_spec_t      spec;
+  } source_t;
+
+  typedef source_t [EntrySources-1:0] source_group_t;
+
+  // Written once per entry
+  typedef struct packed {
+    grt_rob_t       rob;
+    class_code_t    code;
+    logic           dest_valid;
+    grt_sched_tag_t dest_tag;
+  } fixed_t;
+
+  // Control
+  logic             [    NumEntries-1:0]                 entry_valid_q;
+  logic             [    NumEntries-1:0]                 entry_issued_q;
+  logic             [    NumEntries-1:0]                 entry_status_wait_q;
+  logic             [    NumEntries-1:0]                 entry_fill_wait_q;
+
+  // Payload
+  fixed_t           [    NumEntries-1:0]                 entry_fixed_q;
+  source_group_t    [    NumEntries-1:0]                 entry_source_q;
+  logic             [    NumEntries-1:0]                 entry_data_fp_q;
+  grt_shadow_slot_t [    NumEntries-1:0]                 entry_track_q;
+
+  // Age order
+  logic             [    NumEntries-1:0][NumEntries-1:0] entry_older_qw;
+
+  // Issue register
+  logic                                                  issue_valid_q;
+  grt_sched_issue_t                                      issue_payload_q;
+
+  logic             [EntryCountBits-1:0]                 free_count_q;
+
+  // ---------------------------------------------------------------------------
+  // Wakeup and masks
+
+  // Wake a source that is not ready, then apply the masks of the cycle
+  // A ready source never matches again, because its producer broadcasts once per issue and a
+  // replay of the producer follows a cancel that has already cleared this source.
+  function automatic source_t snoop_source(source_t source, grt_sched_domain_e domain,
+                                           grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast,
+                                           grt_spec_t cancel, grt_spec_t confirm);
+    source_t     next;
+    logic        hit;
+    grt_spec_t   hit_spec;
+    int unsigned bus_domain;
+    next       = source;
+    hit        = 1'b0;
+    hit_spec   = '0;
+    bus_domain = (domain == GRT_SCHED_FP) ? 1 : 0;
+    for (int unsigned w = 0; w < WbPorts; w++) begin
+      if (bcast[bus_domain][w].valid && bcast[bus_domain][w].tag == source.tag) begin
+        hit = 1'b1;
+        hit_spec |= bcast[bus_domain][w].spec;
+      end
+    end
+    if (!source.ready && hit) begin
+      next.ready = 1'b1;
+      next.spec  = hit_spec;
+    end
+    if (|(next.spec & cancel)) begin
+      next.ready = 1'b0;
+      next.spec  = '0;
+    end else begin
+      next.spec = next.spec & ~confirm;
+    end
+    return next;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Writes
+
+  logic          [QueueWrites-1:0] write_accept_qw;
+  fixed_t        [QueueWrites-1:0] write_fixed_qw;
+  source_group_t [QueueWrites-1:0] write_source_qw;
+  logic          [QueueWrites-1:0] write_data_fp_qw;
+  logic          [ NumEntries-1:0] entry_free_qw;
+  logic          [ NumEntries-1:0] entry_first_free_qw;
+  logic          [ NumEntries-1:0] entry_last_free_qw;
+  logic          [ NumEntries-1:0] entry_write_first_qw;
+  logic          [ NumEntries-1:0] entry_write_second_qw;
+  logic          [ NumEntries-1:0] entry_write_qw;
+
+  // Drop writes of squashed micro-ops
+  always_comb begin
+    for (int unsigned k = 0; k < QueueWrites; k++) begin
+      write_accept_qw[k] = dispatch_iq_write_qw[k].valid &&
+          !squashed(dispatch_iq_write_qw[k].entry.rob, sched_iq_squash_ex);
+    end
+  end
+
+  // Form the entries being written, with this cycle's wakeups and masks
+  always_comb begin
+    for (int unsigned k = 0; k < QueueWrites; k++) begin
+      grt_entry_t entry;
+      entry = dispatch_iq_write_qw[k].entry;
+      write_fixed_qw[k].rob = entry.rob;
+      write_fixed_qw[k].code = class_encode(entry.op_class);
+      write_fixed_qw[k].dest_valid = entry.dest.valid;
+      write_fixed_qw[k].dest_tag = entry.dest.tag;
+      write_data_fp_qw[k] = entry.dest.valid ? (entry.dest.domain == GRT_SCHED_FP) :
+          (entry.src[1].domain == GRT_SCHED_FP);
+      for (int unsigned s = 0; s < EntrySources; s++) begin
+        source_t source;
+        source.valid = entry.src[s].valid;
+        source.tag = entry.src[s].tag;
+        source.ready = !entry.src[s].valid || entry.src[s].ready;
+        source.spec = entry.src[s].valid ? entry.src[s].spec : '0;
+        write_source_qw[k][s] = snoop_source(
+          source,
+          source_domain(
+            s, write_data_fp_qw[k]
+          ),
+          wake_iq_bcast_bc,
+          load_iq_cancel_cm,
+          load_iq_confirm_cm
+        );
+      end
+    end
+  end
+
+  // Place port 0 in the lowest free entry and port 1 in the highest
+  assign entry_free_qw = ~entry_valid_q;
+
+  always_comb begin
+    entry_first_free_qw = '0;
+    entry_last_free_qw  = '0;
+    for (int i = NumEntries - 1; i >= 0; i--) begin
+      if (entry_free_qw[i]) entry_first_free_qw = NumEntries'(1) << i;
+    end
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      if (entry_free_qw[i]) entry_last_free_qw = NumEntries'(1) << i;
+    end
+  end
+
+  assign entry_write_first_qw  = {NumEntries{write_accept_qw[0]}} & entry_first_free_qw;
+  assign entry_write_second_qw = {NumEntries{write_accept_qw[1]}} & entry_last_free_qw;
+  assign entry_write_qw        = entry_write_first_qw | entry_write_second_qw;
+
+  grt_iq_age #(
+      .Entries(NumEntries)
+  ) u_grt_iq_age (
+      .clk_i                 (clk_i),
+      .iq_age_write_first_qw (entry_write_first_qw),
+      .iq_age_write_second_qw(entry_write_second_qw),
+      .age_iq_older_qw       (entry_older_qw)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Entry terms
+
+  logic      [NumEntries-1:0] entry_load;
+  logic      [NumEntries-1:0] entry_ready;
+  logic      [NumEntries-1:0] entry_class_ready;
+  logic      [NumEntries-1:0] entry_cancel_cm;
+  logic      [NumEntries-1:0] entry_clear_cm;
+  logic      [NumEntries-1:0] entry_squash_ex;
+  grt_rob_t  [NumEntries-1:0] entry_rob;
+  grt_spec_t [NumEntries-1:0] entry_spec;
+  logic      [  NumCodes-1:0] code_ready_sl;
+
+  // Look up each class code's readiness once
+  always_comb begin
+    code_ready_sl = '0;
+    for (int unsigned k = 0; k < PortClasses; k++) begin
+      code_ready_sl[k] = wake_iq_class_ready_sl[PortClassList[k]];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      entry_load[i]  = IsMem && (entry_fixed_q[i].code == LoadCode);
+      entry_ready[i] = 1'b1;
+      entry_spec[i]  = '0;
+      for (int unsigned s = 0; s < EntrySources; s++) begin
+        entry_ready[i] &= entry_source_q[i][s].ready;
+        entry_spec[i] |= entry_source_q[i][s].spec;
+      end
+      entry_class_ready[i] = code_ready_sl[entry_fixed_q[i].code];
+      entry_cancel_cm[i] = |(entry_spec[i] & load_iq_cancel_cm);
+      entry_clear_cm[i] = ~|(entry_spec[i] & ~load_iq_confirm_cm);
+      entry_rob[i] = entry_fixed_q[i].rob;
+      entry_squash_ex[i] = entry_valid_q[i] && squashed(entry_rob[i], sched_iq_squash_ex);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Select
+
+  logic              [NumEntries-1:0] entry_request_sl;
+  logic              [NumEntries-1:0] entry_grant_sl;
+  logic                               select_valid_sl;
+  fixed_t                             select_fixed_sl;
+  source_group_t                      select_source_sl;
+  logic                               select_data_fp_sl;
+  grt_spec_t                          select_spec_sl;
+  grt_sched_class_e                   select_class_sl;
+  grt_sched_domain_e                  select_dest_domain_sl;
+
+  // Every input of the request comes from flops, so the request is ready early in the cycle
+  assign entry_request_sl = entry_valid_q & ~entry_issued_q & ~entry_fill_wait_q & entry_ready &
+      entry_class_ready & ~entry_cancel_cm;
+
+  // Grant the request that no older request blocks
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      entry_grant_sl[i] = entry_request_sl[i];
+      for (int unsigned j = 0; j < NumEntries; j++) begin
+        if (j != i) entry_grant_sl[i] &= !(entry_request_sl[j] && entry_older_qw[j][i]);
+      end
+    end
+  end
+
+  // Read the granted entry
+  always_comb begin
+    select_fixed_sl   = '0;
+    select_source_sl  = '0;
+    select_data_fp_sl = 1'b0;
+    select_spec_sl    = '0;
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      select_fixed_sl |= {$bits(fixed_t) {entry_grant_sl[i]}} & entry_fixed_q[i];
+      select_source_sl |= {$bits(source_group_t) {entry_grant_sl[i]}} & entry_source_q[i];
+      select_data_fp_sl |= entry_grant_sl[i] && entry_data_fp_q[i];
+      select_spec_sl |= {SpecBits{entry_grant_sl[i]}} & entry_spec[i];
+    end
+    select_spec_sl &= ~load_iq_confirm_cm;
+  end
+
+  assign select_valid_sl = |entry_request_sl;
+  assign select_class_sl = grt_sched_class_e'(PortClassList[select_fixed_sl.code]);
+  assign select_dest_domain_sl = IsMem ? (select_data_fp_sl ? GRT_SCHED_FP : GRT_SCHED_INT) :
+      class_dest_domain(
+      select_class_sl
+  );
+
+  always_comb begin
+    iq_wake_select_sl             = '0;
+    iq_wake_select_sl.valid       = select_valid_sl;
+    iq_wake_select_sl.rob         = select_fixed_sl.rob;
+    iq_wake_select_sl.op_class    = select_class_sl;
+    iq_wake_select_sl.dest.valid  = select_fixed_sl.dest_valid;
+    iq_wake_select_sl.dest.domain = select_dest_domain_sl;
+    iq_wake_select_sl.dest.tag    = select_fixed_sl.dest_tag;
+    iq_wake_select_sl.spec        = select_spec_sl;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue register
+
+  grt_sched_issue_t issue_payload_d;
+  logic             issue_valid_d;
+
+  // Leave a micro-op squashed in its select cycle off the issue output
+  assign issue_valid_d = |(entry_grant_sl & ~entry_squash_ex);
+
+  always_comb begin
+    issue_payload_d             = '0;
+    issue_payload_d.valid       = 1'b1;
+    issue_payload_d.rob         = select_fixed_sl.rob;
+    issue_payload_d.op_class    = select_class_sl;
+    issue_payload_d.dest.valid  = select_fixed_sl.dest_valid;
+    issue_payload_d.dest.domain = select_dest_domain_sl;
+    issue_payload_d.dest.tag    = select_fixed_sl.dest_tag;
+    for (int unsigned s = 0; s < EntrySources; s++) begin
+      issue_payload_d.src[s].valid  = select_source_sl[s].valid;
+      issue_payload_d.src[s].domain = source_domain(s, select_data_fp_sl);
+      issue_payload_d.src[s].tag    = select_source_sl[s].tag;
+    end
+    issue_payload_d.spec = select_spec_sl;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= issue_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select_valid_sl) begin
+      issue_payload_q <= issue_payload_d;
+    end
+  end
+
+  always_comb begin
+    iq_exec_issue_is       = issue_payload_q;
+    iq_exec_issue_is.valid = issue_valid_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry life
+
+  logic             [NumEntries-1:0] entry_result_cm;
+  logic             [NumEntries-1:0] entry_fill_ls;
+  logic             [NumEntries-1:0] entry_release;
+  logic             [NumEntries-1:0] entry_valid_next;
+  logic             [NumEntries-1:0] entry_issued_next;
+  logic             [NumEntries-1:0] entry_status_wait_next;
+  logic             [NumEntries-1:0] entry_fill_wait_next;
+  logic             [NumEntries-1:0] entry_track_enable;
+  logic             [NumEntries-1:0] entry_source_enable;
+  grt_shadow_slot_t [NumEntries-1:0] entry_track_next;
+  source_group_t    [NumEntries-1:0] entry_source_next;
+
+  // Match the load result and the fills against the waiting loads
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      entry_result_cm[i] = IsMem && entry_status_wait_q[i] && load_iq_result_cm.valid &&
+          (entry_track_q[i] == load_iq_result_cm.slot);
+      entry_fill_ls[i] = 1'b0;
+      for (int unsigned f = 0; f < FillPorts; f++) begin
+        entry_fill_ls[i] |= IsMem && entry_fill_wait_q[i] && mem_iq_fill_ls[f].valid &&
+            (grt_fill_id_t'(entry_track_q[i]) == mem_iq_fill_ls[f].fill_id);
+      end
+    end
+  end
+
+  // Free issued entries whose vector has cleared, and loads that hit
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      entry_release[i] = entry_valid_q[i] && !entry_cancel_cm[i] &&
+          (entry_load[i] ? (entry_result_cm[i] && load_iq_result_cm.kind == GRT_LOAD_HIT) :
+                           ((entry_issued_q[i] || entry_grant_sl[i]) && entry_clear_cm[i]));
+    end
+  end
+
+  // Next control state
+  // A cancel wins over the load result of the same cycle, since the load pipe sends none for a
+  // cancelled load.
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      entry_valid_next[i] = entry_write_qw[i] ||
+          (entry_valid_q[i] && !entry_squash_ex[i] && !entry_release[i]);
+
+      entry_issued_next[i] = entry_issued_q[i];
+      entry_status_wait_next[i] = entry_status_wait_q[i];
+      entry_fill_wait_next[i] = entry_fill_wait_q[i] && !entry_fill_ls[i];
+      entry_track_enable[i] = 1'b0;
+      entry_track_next[i] = load_iq_slot_sl;
+
+      if (entry_write_qw[i]) begin
+        entry_issued_next[i] = 1'b0;
+        entry_status_wait_next[i] = 1'b0;
+        entry_fill_wait_next[i] = 1'b0;
+      end else if (entry_cancel_cm[i]) begin
+        entry_issued_next[i] = 1'b0;
+        entry_status_wait_next[i] = 1'b0;
+      end else if (entry_grant_sl[i]) begin
+        entry_issued_next[i] = 1'b1;
+        entry_status_wait_next[i] = entry_load[i];
+        entry_track_enable[i] = entry_load[i];
+      end else if (entry_result_cm[i]) begin
+        entry_issued_next[i] = 1'b0;
+        entry_status_wait_next[i] = 1'b0;
+        if (load_iq_result_cm.kind == GRT_LOAD_MISS) begin
+          entry_fill_wait_next[i] = !load_iq_result_cm.filled;
+          entry_track_enable[i] = 1'b1;
+          entry_track_next[i] = grt_shadow_slot_t'(load_iq_result_cm.fill_id);
+        end
+      end
+    end
+  end
+
+  // Next source state, from the write port or from the stored source
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      entry_source_enable[i] = entry_write_qw[i] || entry_valid_q[i];
+      for (int unsigned s = 0; s < EntrySources; s++) begin
+        if (entry_write_first_qw[i]) begin
+          entry_source_next[i][s] = write_source_qw[0][s];
+        end else if (entry_write_second_qw[i]) begin
+          entry_source_next[i][s] = write_source_qw[1][s];
+        end else begin
+          entry_source_next[i][s] = snoop_source(
+            entry_source_q[i][s],
+            source_domain(
+              s, entry_data_fp_q[i]
+            ),
+            wake_iq_bcast_bc,
+            load_iq_cancel_cm,
+            load_iq_confirm_cm
+          );
+        end
+      end
+    end
+  end
+
+  // Control flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q  <= '0;
+      entry_issued_q <= '0;
+    end else begin
+      entry_valid_q  <= entry_valid_next;
+      entry_issued_q <= entry_issued_next;
+    end
+  end
+
+  // Payload flops
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      if (entry_write_first_qw[i]) begin
+        entry_fixed_q[i] <= write_fixed_qw[0];
+      end else if (entry_write_second_qw[i]) begin
+        entry_fixed_q[i] <= write_fixed_qw[1];
+      end
+      if (entry_source_enable[i]) begin
+        entry_source_q[i] <= entry_source_next[i];
+      end
+    end
+  end
+
+  // Load state of the memory queues
+  if (IsMem) begin : g_load
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_status_wait_q <= '0;
+        entry_fill_wait_q   <= '0;
+      end else begin
+        entry_status_wait_q <= entry_status_wait_next;
+        entry_fill_wait_q   <= entry_fill_wait_next;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < NumEntries; i++) begin
+        if (entry_write_first_qw[i]) begin
+          entry_data_fp_q[i] <= write_data_fp_qw[0];
+        end else if (entry_write_second_qw[i]) begin
+          entry_data_fp_q[i] <= write_data_fp_qw[1];
+        end
+        if (entry_track_enable[i]) begin
+          entry_track_q[i] <= entry_track_next[i];
+        end
+      end
+    end
+  end else begin : g_no_load
+    logic unused_load;
+
+    assign entry_status_wait_q = '0;
+    assign entry_fill_wait_q = '0;
+    assign entry_data_fp_q = '0;
+    assign entry_track_q = '0;
+
+    assign unused_load = ^{load_iq_slot_sl, load_iq_result_cm, mem_iq_fill_ls, write_data_fp_qw,
+                           entry_status_wait_next, entry_fill_wait_next, entry_track_enable,
+                           entry_track_next};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free count
+
+  logic [EntryCountBits-1:0] free_count_next;
+
+  always_comb begin
+    free_count_next = '0;
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      free_count_next += EntryCountBits'(!entry_valid_next[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= EntryCountBits'(NumEntries);
+    end else begin
+      free_count_q <= free_count_next;
+    end
+  end
+
+  assign iq_dispatch_free_qw = free_count_q;
+
+  // ---------------------------------------------------------------------------
+  // Unused inputs
+
+  // Source domains follow from the queue kind, and broadcasts carry their index for the delay line
+  logic unused_inputs;
+
+  always_comb begin
+    unused_inputs = 1'b0;
+    for (int unsigned k = 0; k < QueueWrites; k++) begin
+      unused_inputs ^= ^dispatch_iq_write_qw[k].entry.dest.domain;
+      for (int unsigned s = 0; s < NumSources; s++) begin
+        unused_inputs ^= ^dispatch_iq_write_qw[k].entry.src[s].domain;
+        if (s >= EntrySources) unused_inputs ^= ^dispatch_iq_write_qw[k].entry.src[s];
+      end
+    end
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned w = 0; w < WbPorts; w++) begin
+        unused_inputs ^= ^wake_iq_bcast_bc[d][w].rob;
+      end
+    end
+  end
+
+endmodule
