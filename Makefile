@@ -82,7 +82,8 @@ ci:
 # Lint
 lint:
 	@rm -rf build/results/lint
-	@$(SUBMAKE) -j$(JOBS) -Otarget $(LINT_BUILDS:%=lint-verilator.%) $(LINT_BUILDS:%=lint-slang.%)
+	@$(SUBMAKE) -j$(JOBS) -Otarget $(LINT_BUILDS:%=lint-verilator.%) $(LINT_BUILDS:%=lint-slang.%) \
+	  $(IQ_PORTS:%=lint-iq-verilator.%) $(IQ_PORTS:%=lint-iq-slang.%)
 	@$(SUMMARY) lint $(SUMMARY_END)
 
 lint-verilator.%:
@@ -90,6 +91,18 @@ lint-verilator.%:
 
 lint-slang.%:
 	@$(CHECK) lint slang.$* -- $(SLANG) $($*_FILES)
+
+# Issue queue alone, once per port number, with the package's own warnings left to the block lint
+IQ_PORTS := 0 1 2 3 4 5 6 7
+IQ_FILES := rtl/sched/grt_sched_pkg.sv rtl/sched/grt_iq_age.sv rtl/sched/grt_iq.sv
+
+lint-iq-verilator.%:
+	@$(CHECK) lint verilator.iq_$* -- verilator --lint-only -Wall --top-module grt_iq -GPort=3\'d$* \
+	  rtl/sched/grt_iq_lint.vlt $(IQ_FILES)
+
+lint-iq-slang.%:
+	@$(CHECK) lint slang.iq_$* -- slang --top grt_iq -Wextra -Werror --suppress-warnings rtl/sched/grt_sched_pkg.sv \
+	  -G "Port=grt_sched_pkg::grt_sched_port_e'($*)" $(IQ_FILES)
 
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.

@@ -35,6 +35,8 @@ module grt_iq
   localparam int unsigned NumEntries = QueueEntries;
 
   // Classes this queue takes, in class order
+  // Coverage is off over these helpers, because they run only during elaboration.
+  // verilator coverage_off
   function automatic logic port_takes(grt_sched_class_e op_class);
     grt_queue_mask_t queues;
     queues = class_queues(op_class);
@@ -73,6 +75,19 @@ module grt_iq
 
   localparam class_list_t PortClassList = port_class_list();
 
+  function automatic class_code_t load_code();
+    class_code_t code;
+    code = '0;
+    for (int unsigned k = 0; k < PortClasses; k++) begin
+      if (PortClassList[k] == 4'(GRT_CLASS_LOAD)) code = CodeBits'(k);
+    end
+    return code;
+  endfunction
+
+  localparam class_code_t LoadCode = load_code();
+  // verilator coverage_on
+
+  // Number a class by its place in the list
   function automatic class_code_t class_encode(grt_sched_class_e op_class);
     class_code_t code;
     code = '0;
@@ -82,12 +97,6 @@ module grt_iq
     return code;
   endfunction
 
-  function automatic class_code_t load_code();
-    return class_encode(GRT_CLASS_LOAD);
-  endfunction
-
-  localparam class_code_t LoadCode = load_code();
-
   // Destination domain of the classes outside the memory queues
   function automatic grt_sched_domain_e class_dest_domain(grt_sched_class_e op_class);
     return (op_class inside {GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV}) ?
@@ -96,9 +105,7 @@ module grt_iq
 
   // Source domains by queue kind, the memory data source taking the entry's data domain
   function automatic grt_sched_domain_e source_domain(int unsigned source, logic data_fp);
-    if (IsFp) return GRT_SCHED_FP;
-    if (IsMem && source == 1 && data_fp) return GRT_SCHED_FP;
-    return GRT_SCHED_INT;
+    return (IsFp || (IsMem && source == 1 && data_fp)) ? GRT_SCHED_FP : GRT_SCHED_INT;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -212,20 +219,15 @@ module grt_iq
       write_data_fp_qw[k] = entry.dest.valid ? (entry.dest.domain == GRT_SCHED_FP) :
           (entry.src[1].domain == GRT_SCHED_FP);
       for (int unsigned s = 0; s < EntrySources; s++) begin
-        source_t source;
+        source_t           source;
+        grt_sched_domain_e domain;
         source.valid = entry.src[s].valid;
         source.tag = entry.src[s].tag;
         source.ready = !entry.src[s].valid || entry.src[s].ready;
         source.spec = entry.src[s].valid ? entry.src[s].spec : '0;
-        write_source_qw[k][s] = snoop_source(
-          source,
-          source_domain(
-            s, write_data_fp_qw[k]
-          ),
-          wake_iq_bcast_bc,
-          load_iq_cancel_cm,
-          load_iq_confirm_cm
-        );
+        domain = source_domain(s, write_data_fp_qw[k]);
+        write_source_qw[k][s] =
+            snoop_source(source, domain, wake_iq_bcast_bc, load_iq_cancel_cm, load_iq_confirm_cm);
       end
     end
   end
@@ -412,6 +414,7 @@ module grt_iq
   logic             [NumEntries-1:0] entry_track_enable;
   logic             [NumEntries-1:0] entry_source_enable;
   grt_shadow_slot_t [NumEntries-1:0] entry_track_next;
+  source_group_t    [NumEntries-1:0] entry_source_snoop;
   source_group_t    [NumEntries-1:0] entry_source_next;
 
   // Match the load result and the fills against the waiting loads
@@ -473,26 +476,28 @@ module grt_iq
     end
   end
 
-  // Next source state, from the write port or from the stored source
+  // Snoop the stored sources
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      for (int unsigned s = 0; s < EntrySources; s++) begin
+        grt_sched_domain_e domain;
+        domain = source_domain(s, entry_data_fp_q[i]);
+        entry_source_snoop[i][s] = snoop_source(entry_source_q[i][s], domain, wake_iq_bcast_bc,
+                                                load_iq_cancel_cm, load_iq_confirm_cm);
+      end
+    end
+  end
+
+  // Take the sources from the write port or from the snoop
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
       entry_source_enable[i] = entry_write_qw[i] || entry_valid_q[i];
-      for (int unsigned s = 0; s < EntrySources; s++) begin
-        if (entry_write_first_qw[i]) begin
-          entry_source_next[i][s] = write_source_qw[0][s];
-        end else if (entry_write_second_qw[i]) begin
-          entry_source_next[i][s] = write_source_qw[1][s];
-        end else begin
-          entry_source_next[i][s] = snoop_source(
-            entry_source_q[i][s],
-            source_domain(
-              s, entry_data_fp_q[i]
-            ),
-            wake_iq_bcast_bc,
-            load_iq_cancel_cm,
-            load_iq_confirm_cm
-          );
-        end
+      if (entry_write_first_qw[i]) begin
+        entry_source_next[i] = write_source_qw[0];
+      end else if (entry_write_second_qw[i]) begin
+        entry_source_next[i] = write_source_qw[1];
+      end else begin
+        entry_source_next[i] = entry_source_snoop[i];
       end
     end
   end

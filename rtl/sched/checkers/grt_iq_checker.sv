@@ -13,7 +13,10 @@ module grt_iq_checker
     input grt_class_mask_t                                 wake_iq_class_ready_sl,
     input grt_squash_t                                     sched_iq_squash_ex,
     input grt_select_t                                     iq_wake_select_sl,
+    // The source fields of the issue output are checked by the unit testbench
+    /* verilator lint_off UNUSEDSIGNAL */
     input grt_sched_issue_t                                iq_exec_issue_is,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic             [QueueWrites-1:0]              write_accept_qw,
     input logic             [    Entries-1:0]              entry_write_first_qw,
     input logic             [    Entries-1:0]              entry_write_second_qw,
@@ -125,6 +128,27 @@ module grt_iq_checker
     end
   end
 
+  // Select of the last cycle and whether it survived the squash
+  logic        select_kept;
+  logic        select_kept_q;
+  grt_select_t select_q;
+
+  assign select_kept = iq_wake_select_sl.valid && !squashed(
+      iq_wake_select_sl.rob, sched_iq_squash_ex
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_kept_q <= 1'b0;
+    end else begin
+      select_kept_q <= select_kept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    select_q <= iq_wake_select_sl;
+  end
+
   // Requests older than each entry
   logic [Entries-1:0] older_request;
 
@@ -148,10 +172,24 @@ module grt_iq_checker
         write_accept_qw[k] |-> (k == 0 ? |entry_write_first_qw : |entry_write_second_qw))
     else $error("write port %0d: accepted write landed in no entry", k);
 
+    // Find the written micro-op among the entries that stay
+    logic class_taken;
+    logic held;
+
+    always_comb begin
+      class_taken = port_takes(entry.op_class);
+      held = 1'b0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        held |= entry_valid_q[i] && !entry_squash_ex[i] && !entry_release[i] &&
+            entry_rob[i] == entry.rob;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_accept_qw[k] |-> !held)
+    else $error("write port %0d: micro-op already held in the queue", k);
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dispatch_iq_write_qw[k].valid |-> port_takes(
-        entry.op_class
-    ))
+        dispatch_iq_write_qw[k].valid |-> class_taken)
     else $error("write port %0d: class %0d does not belong to this queue", k, entry.op_class);
 
     for (genvar s = EntrySources; s < NumSources; s++) begin : g_extra
@@ -258,17 +296,15 @@ module grt_iq_checker
       iq_wake_select_sl.valid |-> wake_iq_class_ready_sl[iq_wake_select_sl.op_class])
   else $error("selected class %0d is not eligible", iq_wake_select_sl.op_class);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_wake_select_sl.valid && !squashed(
-      iq_wake_select_sl.rob, sched_iq_squash_ex
-  ) |=> iq_exec_issue_is.valid && iq_exec_issue_is.rob == $past(
-      iq_wake_select_sl.rob
-  ))
-  else $error("selected micro-op missing from the issue output");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_exec_issue_is.valid == select_kept_q)
+  else
+    $error("issue output valid %0b after a kept select %0b", iq_exec_issue_is.valid, select_kept_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !iq_wake_select_sl.valid || squashed(
-      iq_wake_select_sl.rob, sched_iq_squash_ex
-  ) |=> !iq_exec_issue_is.valid)
-  else $error("issue output valid without a select that survived its cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      iq_exec_issue_is.valid |-> select_q.valid && iq_exec_issue_is.rob == select_q.rob &&
+      iq_exec_issue_is.op_class == select_q.op_class && iq_exec_issue_is.dest == select_q.dest &&
+      iq_exec_issue_is.spec == select_q.spec)
+  else $error("issue output differs from the select of the last cycle");
 
   /* verilator lint_on SYNCASYNCNET */
 
