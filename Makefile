@@ -30,6 +30,8 @@ FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 BUSY_TESTS := random wakeup_alloc bypass reset
 WAKE_TESTS := random divider delay_squash reset
+# Issue queue tests, each on the build of its queue kind
+IQ_TESTS := random random_mem random_fp reset
 FORMAL_SIM_TESTS := random
 # Tests of the issue scheduler's testbench
 SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_hit dir_miss_tree dir_pointer_miss \
@@ -81,7 +83,7 @@ SLANG := slang -Wextra -Werror $(SLANG_WAIVERS)
 LINT_BUILDS := scalar small checkers vector sched sched_checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
   $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(WAKE_TESTS:%=wake.%) $(FORMAL_SIM_TESTS:%=formal_sim.%) \
-  $(SCHED_TESTS:%=sched.%)
+  $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
@@ -95,7 +97,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
 .PHONY: pnr pnr-run gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
-.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-formal_sim
+.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-iq build-formal_sim
 .PHONY: build-sched_tb synth-run synth-sched sta sta-check sta-run
 
 all: ci
@@ -112,7 +114,8 @@ ci:
 # Lint
 lint:
 	@rm -rf build/results/lint
-	@$(SUBMAKE) -j$(JOBS) -Otarget $(LINT_BUILDS:%=lint-verilator.%) $(LINT_BUILDS:%=lint-slang.%)
+	@$(SUBMAKE) -j$(JOBS) -Otarget $(LINT_BUILDS:%=lint-verilator.%) $(LINT_BUILDS:%=lint-slang.%) \
+	  $(IQ_PORTS:%=lint-iq-verilator.%) $(IQ_PORTS:%=lint-iq-slang.%)
 	@$(SUMMARY) lint $(SUMMARY_END)
 
 lint-verilator.%:
@@ -120,6 +123,18 @@ lint-verilator.%:
 
 lint-slang.%:
 	@$(CHECK) lint slang.$* -- $(SLANG) --top $(call build_top,$*) $($*_SLANG_WAIVERS) $($*_FILES)
+
+# Issue queue alone, once per port number, with the package's own warnings left to the block lint
+IQ_PORTS := 0 1 2 3 4 5 6 7
+IQ_FILES := rtl/sched/grt_sched_pkg.sv rtl/sched/grt_iq_age.sv rtl/sched/grt_iq.sv
+
+lint-iq-verilator.%:
+	@$(CHECK) lint verilator.iq_$* -- verilator --lint-only -Wall --top-module grt_iq -GPort=3\'d$* \
+	  rtl/sched/grt_iq_lint.vlt $(IQ_FILES)
+
+lint-iq-slang.%:
+	@$(CHECK) lint slang.iq_$* -- slang --top grt_iq -Wextra -Werror --suppress-warnings rtl/sched/grt_sched_pkg.sv \
+	  -G "Port=grt_sched_pkg::grt_sched_port_e'($*)" $(IQ_FILES)
 
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
@@ -158,6 +173,19 @@ build-busy:
 
 build-wake:
 	@$(call build,wake_tb,grt_sched_wake_tb,-f dv/sched_unit/wake.f)
+
+# One issue queue build per queue kind: ALU3, MEM0 and FP0
+IQ_KINDS := alu mem fp
+iq_alu_PORT := 3
+iq_mem_PORT := 4
+iq_fp_PORT := 6
+# Queue kind of each test
+iq_kind = $(if $(filter random_mem reset,$(1)),mem,$(if $(filter random_fp,$(1)),fp,alu))
+
+build-iq: $(IQ_KINDS:%=build-iq_%)
+
+build-iq_%:
+	@$(call build,iq_$*,grt_iq_tb,-GQueuePort=$(iq_$*_PORT) -f dv/sched_unit/iq.f)
 
 build-formal_sim:
 	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
@@ -200,6 +228,9 @@ test-busy.%: build-busy
 
 test-wake.%: build-wake
 	@$(call run_test,wake.$*,build/wake_tb/grt_sched_wake_tb,$*)
+
+test-iq.%: build-iq
+	@$(call run_test,iq.$*,build/iq_$(call iq_kind,$*)/grt_iq_tb,$*)
 
 # Spike replay
 # A failed or missing trace rule removes the trace, so both replays of that program fail on the missing file.
@@ -524,7 +555,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
