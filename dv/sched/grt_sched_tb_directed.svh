@@ -234,12 +234,13 @@ class grt_sched_tb_dir_miss_tree extends grt_sched_tb_directed;
     replay = entry.instances[1];
     check(replay.select_cycle == first.fill_cycle + 1,
           $sformatf("missed load selected again in %0d, fill in %0d", replay.select_cycle, first.fill_cycle));
+    // A dependent that loses the speculative select to an older one waits for the replay
     for (int i = 0; i < 2; i++) begin
-      check(uop(env, child[i]).instances.size() == 2, $sformatf("dependent %0d selected %0d times", i,
-                                                                 uop(env, child[i]).instances.size()));
-      expect_select(env, uop(env, child[i]).instances[0], first.select_cycle + 4, "speculative dependent");
+      if (uop(env, child[i]).instances.size() == 2)
+        expect_select(env, uop(env, child[i]).instances[0], first.select_cycle + 4, "speculative dependent");
       expect_select(env, last_select(env, child[i]), replay.select_cycle + 4, "replayed dependent");
     end
+    check(uop(env, child[0]).instances.size() == 2, "the oldest dependent was not selected on the missed value");
     expect_select(env, last_select(env, grandchild), replay.select_cycle + 5, "grandchild");
     check(uop(env, grandchild).instances.size() == 1, "grandchild selected on the missed value");
   endfunction

@@ -146,7 +146,8 @@ class grt_sched_tb_exec;
     if (issue.op_class != op_class)
       grt_sched_tb_log::error($sformatf("port %0d issues %s with class %s", port, uop.describe(),
                                         issue.op_class.name()));
-    if (issue.dest != uop.dest)
+    if (issue.dest.valid != uop.dest.valid ||
+        (uop.dest.valid && (issue.dest.domain != uop.dest.domain || issue.dest.tag != uop.dest.tag)))
       grt_sched_tb_log::error($sformatf("port %0d issues %s with destination %h, expected %h", port, uop.describe(),
                                         issue.dest, uop.dest));
     for (int k = 0; k < NumSources; k++)
