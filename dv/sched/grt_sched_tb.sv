@@ -5,7 +5,7 @@ module grt_sched_tb;
   import grt_sched_tb_pkg::*;
 
   logic clk_i;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
   logic dispatch_sched_valid_dp;
   grt_sched_uop_t [DispatchWidth-1:0] dispatch_sched_uop_dp;
   logic sched_dispatch_ready_dp;
@@ -75,6 +75,9 @@ module grt_sched_tb;
     env = grt_sched_tb_create(name, seed, seed_given);
     if (env == null) $fatal(1, "unknown test %s", name);
     $display("running %s seed %0d", name, env.knobs.seed);
+
+    // Assert reset with an edge, so that every flop with an asynchronous reset takes it before the first clock
+    #1 rst_ni = 1'b0;
 
     forever begin
       @(negedge clk_i);
