@@ -2,6 +2,7 @@
 
 function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
   grt_sched_tb_random_mix random_mix;
+  grt_sched_tb_random_knobs random_knobs;
   grt_sched_tb_random_load random_load;
   grt_sched_tb_random_squash random_squash;
   grt_sched_tb_random_full random_full;
@@ -30,6 +31,7 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
   grt_sched_tb_dir_reset_dispatch dir_reset_dispatch;
   case (name)
     "random_mix": begin random_mix = new(); return random_mix; end
+    "random_knobs": begin random_knobs = new(); return random_knobs; end
     "random_load": begin random_load = new(); return random_load; end
     "random_squash": begin random_squash = new(); return random_squash; end
     "random_full": begin random_full = new(); return random_full; end

@@ -99,6 +99,12 @@ class grt_sched_tb_dispatch;
     env.ports.dispatch_uop = '0;
     if (!allowed || stop) return;
     if (rng.chance(knobs.bubble_rate)) return;
+
+    // A presented group without a valid slot takes nothing
+    if (rng.chance(knobs.empty_group_rate)) begin
+      env.ports.dispatch_valid = 1'b1;
+      return;
+    end
     size = rng.pick(knobs.group_size_weight);
     if (size == 0) size = 1;
     taken = 0;

@@ -339,7 +339,14 @@ class grt_sched_tb_exec;
 
     // Statuses of the loads selected four cycles ago
     for (int p = 0; p < NumLoadPorts; p++) begin
-      if (!status_due.exists(cycle) || status_due[cycle][p] == null) continue;
+      if (!status_due.exists(cycle) || status_due[cycle][p] == null) begin
+        if (rng.chance(knobs.stray_status_rate)) begin
+          env.ports.status[p].valid = 1'b1;
+          env.ports.status[p].kind = grt_load_kind_e'(rng.range(0, 2));
+          env.ports.status[p].fill_id = grt_fill_id_t'(rng.range(0, FillIds - 1));
+        end
+        continue;
+      end
       run = status_due[cycle][p];
       if (run.cancelled) continue;
       if (run.uop.squash_cycle < cycle && !rng.chance(knobs.squashed_status_rate)) continue;

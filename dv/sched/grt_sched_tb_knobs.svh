@@ -29,6 +29,7 @@ class grt_sched_tb_knobs;
   int bubble_rate = 50;
   int hole_rate = 50;
   int rob_skip_rate = 20;
+  int empty_group_rate = 10;
 
   // Load pipe, rates per thousand of executed loads
   int miss_rate = 100;
@@ -37,6 +38,7 @@ class grt_sched_tb_knobs;
   int fill_max = 30;
   int fill_share_rate = 300;
   int squashed_status_rate = 500;
+  int stray_status_rate = 10;
 
   // Dividers
   int divide_min = 1;
@@ -67,5 +69,7 @@ class grt_sched_tb_knobs;
     bubble_rate = 0;
     hole_rate = 0;
     rob_skip_rate = 0;
+    empty_group_rate = 0;
+    stray_status_rate = 0;
   endfunction
 endclass

@@ -321,5 +321,10 @@ class grt_sched_tb_model;
     for (int d = 0; d < NumDomains; d++)
       for (int w = 0; w < WbPorts; w++)
         if (env.ports.wakeup[d][w].valid) grt_sched_tb_log::error("confirmed wakeup in reset");
+    if (!env.in_reset)
+      for (int q = 0; q < NumQueues; q++)
+        if (int'(env.ports.free[q]) != QueueEntries)
+          grt_sched_tb_log::error($sformatf("queue %0d reports %0d free entries in the first cycle after reset", q,
+                                            env.ports.free[q]));
   endfunction
 endclass

@@ -86,6 +86,31 @@ endclass
 class grt_sched_tb_random_mix extends grt_sched_tb_test;
 endclass
 
+// Knobs drawn from the seed
+class grt_sched_tb_random_knobs extends grt_sched_tb_test;
+  virtual function void configure();
+    grt_sched_tb_random draw;
+    draw = new(64'(knobs.seed) * 64'd101 + 64'd19);
+    foreach (knobs.class_weight[i]) knobs.class_weight[i] = draw.chance(200) ? 0 : draw.range(0, 40);
+    knobs.class_weight[0] += 5;
+    knobs.dependent_rate = draw.range(0, 1000);
+    knobs.distance_max = draw.range(1, 16);
+    knobs.miss_rate = draw.range(0, 400);
+    knobs.retry_rate = draw.range(0, 200);
+    knobs.fill_max = draw.range(0, 60);
+    knobs.fill_share_rate = draw.range(0, 1000);
+    knobs.divide_max = draw.range(1, 80);
+    knobs.mispredict_rate = draw.range(0, 200);
+    knobs.exception_rate = draw.range(0, 20);
+    knobs.bubble_rate = draw.range(0, 500);
+    knobs.hole_rate = draw.range(0, 300);
+    knobs.retire_idle_rate = draw.range(0, 500);
+    knobs.retire_width = draw.range(1, 8);
+    grt_sched_tb_log::info($sformatf("class weights %p dependent rate %0d miss rate %0d mispredict rate %0d",
+                                     knobs.class_weight, knobs.dependent_rate, knobs.miss_rate, knobs.mispredict_rate));
+  endfunction
+endclass
+
 // Loads with frequent misses, retries and shared fills
 class grt_sched_tb_random_load extends grt_sched_tb_test;
   virtual function void configure();
