@@ -296,7 +296,8 @@ Port types
    * - ``grt_sched_uop_t`` ``src[k]``
      - ``valid``, ``domain``, ``tag`` and ``ready`` of source *k*
    * - ``grt_sched_issue_t``
-     - ``valid``, ``rob``, ``op_class``, ``dest``, ``src[k]`` (``valid``, ``domain``, ``tag`` for the register-file read) and ``spec``, the speculation vector with the masks of the select cycle applied
+     - ``valid``, ``rob``, ``op_class``, ``dest``, ``src[k]`` (``valid``, ``domain``, ``tag`` for the register-file read) and ``spec``, the speculation vector with the masks of the select cycle applied.
+       The domain and tag of a destination or source whose ``valid`` is low carry no meaning, because the queues do not store them.
    * - ``grt_load_status_t``
      - ``valid``, ``kind`` (``GRT_LOAD_HIT``, ``GRT_LOAD_MISS`` or ``GRT_LOAD_RETRY``) and ``fill_id`` for a miss
    * - ``grt_fill_t``
@@ -352,7 +353,7 @@ The rest of the group is written in the next cycle, and the next group starts on
 On a queue's write ports, port 0 carries the older micro-op.
 
 The choice among eligible queues is free, and tests check only that it is legal.
-The design prefers the eligible queue that had the most free entries in the previous cycle.
+The design first prefers a queue that no older micro-op took in the same cycle, and among those the one that had the most free entries in the previous cycle.
 
 Issue queues
 ------------

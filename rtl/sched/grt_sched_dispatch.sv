@@ -205,7 +205,8 @@ module grt_sched_dispatch
 
   // Queue choice of the head group in slot order
   // A queue's use in this cycle is kept as a thermometer of taken write ports, so each slot
-  // needs only a few gates to see whether a queue still has an entry and a port.
+  // needs only a few gates to see whether a queue still has an entry and a port. A queue
+  // that no earlier slot took is chosen first, so a group spreads over its queues.
   grt_queue_mask_t queue_room_one;
   grt_queue_mask_t queue_room_two;
   grt_queue_mask_t [DispatchWidth-1:0] slot_queue_qw;
@@ -229,6 +230,7 @@ module grt_sched_dispatch
     for (int slot = 0; slot < DispatchWidth; slot++) begin
       grt_sched_class_e op_class;
       grt_queue_mask_t  open;
+      grt_queue_mask_t  fresh;
       grt_queue_mask_t  prefer;
       grt_queue_mask_t  pick;
       op_class = skid_entry_q[0][slot].op_class;
@@ -242,7 +244,16 @@ module grt_sched_dispatch
         GRT_CLASS_FMA:    prefer = fp_prefer_q;
         default:          prefer = class_queues(op_class);
       endcase
-      pick = ((open & prefer) != '0) ? (open & prefer) : lowest_queue(open);
+      fresh = open & ~taken_one;
+      if ((fresh & prefer) != '0) begin
+        pick = fresh & prefer;
+      end else if (fresh != '0) begin
+        pick = lowest_queue(fresh);
+      end else if ((open & prefer) != '0) begin
+        pick = open & prefer;
+      end else begin
+        pick = lowest_queue(open);
+      end
       slot_queue_qw[slot] = '0;
       slot_port_qw[slot] = 1'b0;
       slot_written_qw[slot] = 1'b0;

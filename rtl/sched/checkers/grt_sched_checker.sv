@@ -36,7 +36,14 @@ module grt_sched_checker
   } load_record_t;
 
   // Cycles since reset
+  // A simulation that starts with the reset low has no reset edge, so the flops take their
+  // reset values only at the first clock edge. The checks during reset start after it.
   logic [1:0] settle_q;
+  logic       reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    reset_seen_q <= reset_seen_q || !rst_ni;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
