@@ -39,9 +39,11 @@ module grt_sched_checker
   // A simulation that starts with the reset low has no reset edge, so the flops take their
   // reset values only at the first clock edge. The checks during reset start after it.
   logic [1:0] settle_q;
-  logic       reset_seen_q = 1'b0;
+  logic       reset_seen_q;
 
-  always_ff @(posedge clk_i) begin
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
     reset_seen_q <= reset_seen_q || !rst_ni;
   end
 
