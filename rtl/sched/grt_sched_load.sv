@@ -20,6 +20,10 @@ module grt_sched_load
 
   // The status of a load selected in cycle X arrives in X+4
   localparam int unsigned StatusDelay = 4;
+  // A load's sources hold bits only of loads selected four cycles before it
+  localparam int unsigned SourceAhead = ShadowSlots - StatusDelay;
+
+  typedef logic [NumLoadPorts-1:0] port_bits_t;
 
   typedef struct packed {
     logic             valid;
@@ -27,8 +31,8 @@ module grt_sched_load
   } track_t;
 
   typedef struct packed {
-    grt_rob_t  rob;
-    grt_spec_t spec;
+    grt_rob_t   rob;
+    port_bits_t source;
   } record_t;
 
   typedef struct packed {
@@ -65,6 +69,11 @@ module grt_sched_load
   grt_spec_t confirm_d;
   grt_spec_t cancel_q;
   grt_spec_t confirm_q;
+
+  // Bit of a source load for the record of one slot
+  function automatic int unsigned source_bit(int unsigned port, int unsigned slot);
+    return port * ShadowSlots + (slot + SourceAhead) % ShadowSlots;
+  endfunction
 
   // Match a fill identifier against the fills of this cycle
   function automatic logic fill_hit(grt_fill_t [FillPorts-1:0] fill, grt_fill_id_t fill_id);
@@ -188,38 +197,41 @@ module grt_sched_load
   end
 
   // Age the records
-  // A record without an accepted status is cleared in the status cycle. One with a status
+  // A record keeps only the bits of its sources' loads, which resolve in the cycle after the
+  // select. A record without an accepted status is cleared in the status cycle. One with a status
   // stays live through the mask cycle, so that the masks name only live slots.
   always_comb begin
-    for (int unsigned b = 0; b < SpecBits; b++) begin
-      record_live[b] = record_valid_q[b] && !(|(record_q[b].spec & cancel_q)) &&
-          !squashed(record_q[b].rob, sched_load_squash_ex);
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      for (int unsigned k = 0; k < ShadowSlots; k++) begin
+        automatic int unsigned b = p * ShadowSlots + k;
+        automatic logic cancelled = 1'b0;
+        for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+          cancelled |= record_q[b].source[l] && load_all_cancel_cm[source_bit(l, k)];
+        end
+        record_live[b] = record_valid_q[b] && !cancelled &&
+            !squashed(record_q[b].rob, sched_load_squash_ex);
+      end
     end
   end
 
   always_comb begin
-    for (int unsigned b = 0; b < SpecBits; b++) begin
-      record_d[b].rob  = record_q[b].rob;
-      record_d[b].spec = record_q[b].spec & ~confirm_q;
-    end
-    record_write = '0;
-    record_clear = '0;
     for (int unsigned p = 0; p < NumLoadPorts; p++) begin
       for (int unsigned k = 0; k < ShadowSlots; k++) begin
-        if (slot_q[p] == grt_shadow_slot_t'(k)) begin
-          record_write[p*ShadowSlots+k] = load_take[p];
-          if (load_take[p]) begin
-            record_d[p*ShadowSlots+k].rob  = iq_load_select_sl[p].rob;
-            record_d[p*ShadowSlots+k].spec = iq_load_select_sl[p].spec;
+        automatic int unsigned b = p * ShadowSlots + k;
+        record_d[b].rob = record_q[b].rob;
+        for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+          record_d[b].source[l] = record_q[b].source[l] && !confirm_q[source_bit(l, k)];
+        end
+        record_write[b] = load_take[p] && (slot_q[p] == grt_shadow_slot_t'(k));
+        if (record_write[b]) begin
+          record_d[b].rob = iq_load_select_sl[p].rob;
+          for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+            record_d[b].source[l] = iq_load_select_sl[p].spec[source_bit(l, k)];
           end
         end
-        if (track_status[p].valid && !status_take[p] && (track_status[p].slot == grt_shadow_slot_t'(k)))
-        begin
-          record_clear[p*ShadowSlots+k] = 1'b1;
-        end
-        if (status_valid_q[p] && (status_q[p].slot == grt_shadow_slot_t'(k))) begin
-          record_clear[p*ShadowSlots+k] = 1'b1;
-        end
+        record_clear[b] = (track_status[p].valid && !status_take[p]
+                           && (track_status[p].slot == grt_shadow_slot_t'(k)))
+            || (status_valid_q[p] && (status_q[p].slot == grt_shadow_slot_t'(k)));
       end
     end
     record_valid_d = (record_live & ~record_clear) | record_write;

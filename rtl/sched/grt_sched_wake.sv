@@ -27,17 +27,26 @@ module grt_sched_wake
   // Loads broadcast from the last stage of their own pipeline
   localparam int unsigned LoadStages = MaxFixedLatency - 1;
   localparam int unsigned LastDelay = DelayStages - 1;
+  // Slots of the loads whose masks apply now, whose status arrives now, and that broadcast now
+  localparam int unsigned MaskAhead = 1;
+  localparam int unsigned StatusAhead = 2;
+  localparam int unsigned BroadcastAhead = 3;
 
   typedef struct packed {
     grt_sched_tag_t tag;
-    grt_spec_t      spec;
     grt_rob_t       rob;
   } payload_t;
 
   typedef struct packed {
     grt_sched_domain_e domain;
-    payload_t          payload;
+    grt_sched_tag_t    tag;
+    grt_rob_t          rob;
   } load_payload_t;
+
+  // One bit per load port for the loads of one select cycle
+  typedef logic [NumLoadPorts-1:0] port_bits_t;
+
+  typedef logic [SlotBits:0] slot_sum_t;
 
   typedef struct packed {
     grt_sched_dest_t dest;
@@ -48,9 +57,10 @@ module grt_sched_wake
   typedef logic [ReserveBits:1] reserve_t;
 
   // Check sizes
-  if (WbNotice < 2 || WbNotice > ReserveBits + 1 || DelayStages < 2 || MaxFixedLatency < 2)
-  begin : g_size_check
-    $error("grt_sched_wake: unsupported WbNotice, DelayStages or MaxFixedLatency");
+  // The live-bit layout below assumes masks in X+5, a broadcast in X+3 and three delay stages.
+  if (WbNotice < 2 || WbNotice > ReserveBits + 1 || DelayStages != 3 || MaxFixedLatency != 4
+      || ShadowSlots != 6) begin : g_size_check
+    $error("grt_sched_wake: unsupported WbNotice, DelayStages, MaxFixedLatency or ShadowSlots");
   end
 
   // ---------------------------------------------------------------------------
@@ -190,15 +200,53 @@ module grt_sched_wake
   /* verilator coverage_on */
 
   // Drop a cancelled or squashed entry and clear its confirmed bits
+  function automatic logic survives(logic valid, grt_spec_t spec, grt_rob_t rob, grt_spec_t cancel,
+                                    grt_squash_t squash);
+    return valid && !(|(spec & cancel)) && !squashed(rob, squash);
+  endfunction
+
   function automatic grt_bcast_t age(grt_bcast_t entry, grt_spec_t cancel, grt_spec_t confirm,
                                      grt_squash_t squash);
     age       = entry;
-    age.valid = entry.valid && !(|(entry.spec & cancel)) && !squashed(entry.rob, squash);
+    age.valid = survives(entry.valid, entry.spec, entry.rob, cancel, squash);
     age.spec  = entry.spec & ~confirm;
   endfunction
 
-  function automatic grt_bcast_t bcast_of(logic valid, payload_t payload);
-    return '{valid: valid, tag: payload.tag, spec: payload.spec, rob: payload.rob};
+  // Slot a few cycles after the given one, without a modulo
+  function automatic grt_shadow_slot_t slot_after(grt_shadow_slot_t slot, slot_sum_t ahead);
+    slot_sum_t sum;
+    sum = slot_sum_t'(slot) + ahead;
+    if (sum >= slot_sum_t'(ShadowSlots)) begin
+      sum = sum - slot_sum_t'(ShadowSlots);
+    end
+    return grt_shadow_slot_t'(sum);
+  endfunction
+
+  // Take the bit of one slot per load port out of a vector, and put it back
+  function automatic port_bits_t pick(grt_spec_t spec, grt_shadow_slot_t [NumLoadPorts-1:0] slot);
+    port_bits_t bits;
+    bits = '0;
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      for (int unsigned k = 0; k < ShadowSlots; k++) begin
+        if (slot[l] == grt_shadow_slot_t'(k)) begin
+          bits[l] = spec[l*ShadowSlots+k];
+        end
+      end
+    end
+    return bits;
+  endfunction
+
+  function automatic grt_spec_t place(port_bits_t bits, grt_shadow_slot_t [NumLoadPorts-1:0] slot);
+    grt_spec_t spec;
+    spec = '0;
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      for (int unsigned k = 0; k < ShadowSlots; k++) begin
+        if (slot[l] == grt_shadow_slot_t'(k)) begin
+          spec[l*ShadowSlots+k] = bits[l];
+        end
+      end
+    end
+    return spec;
   endfunction
 
 
@@ -213,7 +261,7 @@ module grt_sched_wake
   logic    [NumDividers-1:0] notice_hit;
   divide_t [NumDividers-1:0] divide_q;
   divide_t [NumDividers-1:0] divide_d;
-  grt_bcast_t [NumDividers-1:0] notice_bcast;
+  logic    [NumDividers-1:0] notice_valid;
 
   always_comb begin
     for (int unsigned i = 0; i < NumDividers; i++) begin
@@ -222,15 +270,11 @@ module grt_sched_wake
       // Match the notice
       notice_hit[i] = divide_valid_q[i] && exec_wake_notice_ex[i].valid
           && (exec_wake_notice_ex[i].rob == divide_q[i].rob);
-      notice_bcast[i] = age(
-        '{
-            valid: notice_hit[i] && divide_q[i].dest.valid,
-            tag: divide_q[i].dest.tag,
-            spec: divide_q[i].spec,
-            rob: divide_q[i].rob
-        },
+      notice_valid[i] = survives(
+        notice_hit[i] && divide_q[i].dest.valid,
+        divide_q[i].spec,
+        divide_q[i].rob,
         load_wake_cancel_cm,
-        load_wake_confirm_cm,
         sched_wake_squash_ex
       );
 
@@ -338,49 +382,54 @@ module grt_sched_wake
   end
 
   // ---------------------------------------------------------------------------
+  // Live vector bits
+  // A select in cycle s holds only bits of loads selected in s-4, because older loads are
+  // resolved by the masks of s and younger ones have not broadcast yet. Pipelines and the
+  // delay line therefore keep one bit per load port for each load age they can still hold,
+  // and the slot of that age follows from the slot counter.
+
+  grt_shadow_slot_t [NumLoadPorts-1:0] mask_slot;
+  grt_shadow_slot_t [NumLoadPorts-1:0] status_slot;
+  grt_shadow_slot_t [NumLoadPorts-1:0] broadcast_slot;
+
+  // Name the slots of the loads selected in t-5, t-4 and t-3
+  always_comb begin
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      mask_slot[l]      = slot_after(load_wake_slot_sl[l], slot_sum_t'(MaskAhead));
+      status_slot[l]    = slot_after(load_wake_slot_sl[l], slot_sum_t'(StatusAhead));
+      broadcast_slot[l] = slot_after(load_wake_slot_sl[l], slot_sum_t'(BroadcastAhead));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Load pipelines
 
   logic          [NumLoadPorts-1:0][LoadStages-1:0] load_valid_q;
   logic          [NumLoadPorts-1:0][LoadStages-1:0] load_valid_d;
   load_payload_t [NumLoadPorts-1:0][LoadStages-1:0] load_q;
   load_payload_t [NumLoadPorts-1:0][LoadStages-1:0] load_d;
+  port_bits_t    [NumLoadPorts-1:0]                 load_source_q;
+  port_bits_t    [NumLoadPorts-1:0]                 load_source_d;
 
-  // Add each load's own shadow bit and age the pipeline
+  // Age the pipeline
+  // The sources' bits resolve in the first stage. The load's own bit is not stored, because
+  // it stays set until the load broadcasts and its slot follows from the counter.
   always_comb begin
     for (int unsigned l = 0; l < NumLoadPorts; l++) begin
       automatic grt_select_t select = iq_wake_select_sl[int'(GRT_PORT_M0)+l];
-      automatic grt_bcast_t  entry;
 
-      entry.valid = select.valid && (select.op_class == GRT_CLASS_LOAD) && select.dest.valid;
-      entry.tag   = select.dest.tag;
-      entry.spec  = select.spec;
-      entry.rob   = select.rob;
-      for (int unsigned k = 0; k < ShadowSlots; k++) begin
-        if (load_wake_slot_sl[l] == grt_shadow_slot_t'(k)) begin
-          entry.spec[l*ShadowSlots+k] = 1'b1;
-        end
-      end
-      entry = age(entry, load_wake_cancel_cm, load_wake_confirm_cm, sched_wake_squash_ex);
-      load_valid_d[l][0] = entry.valid;
-      load_d[l][0] = '{
-          domain: select.dest.domain,
-          payload: '{tag: entry.tag, spec: entry.spec, rob: entry.rob}
-      };
+      load_valid_d[l][0] = select.valid && (select.op_class == GRT_CLASS_LOAD) && select.dest.valid
+          && !squashed(select.rob, sched_wake_squash_ex);
+      load_d[l][0] = '{domain: select.dest.domain, tag: select.dest.tag, rob: select.rob};
+      load_source_d[l] = pick(select.spec, status_slot);
 
       for (int unsigned k = 1; k < LoadStages; k++) begin
-        entry = age(
-          bcast_of(
-            load_valid_q[l][k-1], load_q[l][k-1].payload
-          ),
-          load_wake_cancel_cm,
-          load_wake_confirm_cm,
-          sched_wake_squash_ex
-        );
-        load_valid_d[l][k] = entry.valid;
-        load_d[l][k] = '{
-            domain: load_q[l][k-1].domain,
-            payload: '{tag: entry.tag, spec: entry.spec, rob: entry.rob}
-        };
+        load_valid_d[l][k] = load_valid_q[l][k-1] &&
+            !squashed(load_q[l][k-1].rob, sched_wake_squash_ex);
+        load_d[l][k] = load_q[l][k-1];
+      end
+      if (|(place(load_source_q[l], mask_slot) & load_wake_cancel_cm)) begin
+        load_valid_d[l][1] = 1'b0;
       end
     end
   end
@@ -400,6 +449,9 @@ module grt_sched_wake
           load_q[l][k] <= load_d[l][k];
         end
       end
+      if (load_valid_d[l][0]) begin
+        load_source_q[l] <= load_source_d[l];
+      end
     end
   end
 
@@ -415,21 +467,40 @@ module grt_sched_wake
       grt_bcast_t timed;
 
       // Results that reach the bus through a latency pipeline
+      // Only a select entering a stage brings live bits. Every other entry holds bits of loads
+      // resolved by the masks of its cycle, or none.
       if (Depth > 0) begin : g_pending
         logic       [Depth-1:0] pending_valid_q;
         logic       [Depth-1:0] pending_valid_d;
         payload_t   [Depth-1:0] pending_q;
         payload_t   [Depth-1:0] pending_d;
+        port_bits_t [Depth-1:0] pending_source_q;
+        port_bits_t [Depth-1:0] pending_source_d;
         grt_bcast_t [  Depth:0] pending_now;
 
         // Shift toward the bus and enter new results at the stage of their latency
         always_comb begin
           for (int unsigned j = 0; j < Depth; j++) begin
-            pending_now[j] = bcast_of(pending_valid_q[j], pending_q[j]);
+            pending_now[j] = '{
+                valid: pending_valid_q[j],
+                tag: pending_q[j].tag,
+                spec: place(pending_source_q[j], mask_slot),
+                rob: pending_q[j].rob
+            };
           end
           pending_now[Depth] = '0;
           for (int unsigned j = 0; j < Depth; j++) begin
-            automatic grt_bcast_t entry = pending_now[j+1];
+            automatic
+            logic
+            entry_valid = survives(
+                pending_now[j+1].valid,
+                pending_now[j+1].spec,
+                pending_now[j+1].rob,
+                load_wake_cancel_cm,
+                sched_wake_squash_ex
+            );
+            automatic payload_t entry = '{tag: pending_now[j+1].tag, rob: pending_now[j+1].rob};
+            pending_source_d[j] = '0;
             for (int unsigned p = 0; p < NumPorts; p++) begin
               for (int unsigned c = 0; c < NumClasses; c++) begin
                 if (fixed_result(
@@ -443,12 +514,9 @@ module grt_sched_wake
                     ) == w) begin
                   if (iq_wake_select_sl[p].valid && (iq_wake_select_sl[p].op_class == grt_sched_class_e'(c))
                       && iq_wake_select_sl[p].dest.valid) begin
-                    entry = '{
-                        valid: 1'b1,
-                        tag: iq_wake_select_sl[p].dest.tag,
-                        spec: iq_wake_select_sl[p].spec,
-                        rob: iq_wake_select_sl[p].rob
-                    };
+                    entry_valid = !squashed(iq_wake_select_sl[p].rob, sched_wake_squash_ex);
+                    entry = '{tag: iq_wake_select_sl[p].dest.tag, rob: iq_wake_select_sl[p].rob};
+                    pending_source_d[j] = pick(iq_wake_select_sl[p].spec, status_slot);
                   end
                 end
               end
@@ -458,13 +526,13 @@ module grt_sched_wake
                       grt_sched_class_e'(divider_class(i))
                   ) == d && class_wb(
                       grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i))
-                  ) == w && notice_bcast[i].valid) begin
-                entry = notice_bcast[i];
+                  ) == w && notice_valid[i]) begin
+                entry_valid = 1'b1;
+                entry = '{tag: divide_q[i].dest.tag, rob: divide_q[i].rob};
               end
             end
-            entry = age(entry, load_wake_cancel_cm, load_wake_confirm_cm, sched_wake_squash_ex);
-            pending_valid_d[j] = entry.valid;
-            pending_d[j] = '{tag: entry.tag, spec: entry.spec, rob: entry.rob};
+            pending_valid_d[j] = entry_valid;
+            pending_d[j] = entry;
           end
         end
 
@@ -480,17 +548,26 @@ module grt_sched_wake
           for (int unsigned j = 0; j < Depth; j++) begin
             if (pending_valid_d[j]) begin
               pending_q[j] <= pending_d[j];
+              pending_source_q[j] <= pending_source_d[j];
             end
           end
         end
 
         assign timed = pending_now[0];
       end else if (LoadPort < NumLoadPorts) begin : g_load
-        assign timed = bcast_of(
-            load_valid_q[LoadPort][LoadStages-1]
-                                && (load_q[LoadPort][LoadStages-1].domain == grt_sched_domain_e'(d)),
-            load_q[LoadPort][LoadStages-1].payload
-        );
+        always_comb begin
+          timed = '{
+              valid:
+              load_valid_q[LoadPort][LoadStages-1]
+              && (
+              load_q[LoadPort][LoadStages-1].domain == grt_sched_domain_e'(d)
+              ),
+              tag: load_q[LoadPort][LoadStages-1].tag,
+              spec: '0,
+              rob: load_q[LoadPort][LoadStages-1].rob
+          };
+          timed.spec[LoadPort*ShadowSlots+int'(broadcast_slot[LoadPort])] = 1'b1;
+        end
       end else begin : g_none
         assign timed = '0;
       end
@@ -526,28 +603,54 @@ module grt_sched_wake
 
   // ---------------------------------------------------------------------------
   // Delay line
+  // A broadcast of cycle B holds bits of loads selected in B-4 and B-3. The first stage keeps
+  // both ages, the second only the younger one, and the last none.
 
   logic           [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] delay_valid_q;
   logic           [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] delay_valid_d;
-  payload_t       [  LastDelay-1:0][NumDomains-1:0][WbPorts-1:0] delay_q;
   grt_bcast_t     [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] delay_d;
+  grt_bcast_t     [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] delay_now;
+  payload_t       [  LastDelay-1:0][NumDomains-1:0][WbPorts-1:0] delay_q;
+  port_bits_t     [ NumDomains-1:0][   WbPorts-1:0]              delay_older_q;
+  port_bits_t     [ NumDomains-1:0][   WbPorts-1:0]              delay_younger_q;
+  port_bits_t     [ NumDomains-1:0][   WbPorts-1:0]              delay_second_q;
   grt_sched_tag_t [ NumDomains-1:0][   WbPorts-1:0]              delay_last_tag_q;
 
-  // Age every stage with the masks and squash of this cycle
+  // Expand the stored bits and age every stage with the masks and squash of this cycle
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
       for (int unsigned w = 0; w < WbPorts; w++) begin
+        delay_now[0][d][w] = '{
+            valid: delay_valid_q[0][d][w],
+            tag: delay_q[0][d][w].tag,
+            spec:
+            place
+            (
+              delay_older_q[d][w], mask_slot
+            ) |
+            place
+            (
+              delay_younger_q[d][w], status_slot
+            ),
+            rob: delay_q[0][d][w].rob
+        };
+        delay_now[1][d][w] = '{
+            valid: delay_valid_q[1][d][w],
+            tag: delay_q[1][d][w].tag,
+            spec: place(delay_second_q[d][w], mask_slot),
+            rob: delay_q[1][d][w].rob
+        };
+        delay_now[LastDelay][d][w] = '{
+            valid: delay_valid_q[LastDelay][d][w],
+            tag: delay_last_tag_q[d][w],
+            spec: '0,
+            rob: '0
+        };
         delay_d[0][d][w] = age(wake_all_bcast_bc[d][w], load_wake_cancel_cm, load_wake_confirm_cm,
                                sched_wake_squash_ex);
         for (int unsigned k = 1; k < DelayStages; k++) begin
-          delay_d[k][d][w] = age(
-            bcast_of(
-              delay_valid_q[k-1][d][w], delay_q[k-1][d][w]
-            ),
-            load_wake_cancel_cm,
-            load_wake_confirm_cm,
-            sched_wake_squash_ex
-          );
+          delay_d[k][d][w] = age(delay_now[k-1][d][w], load_wake_cancel_cm, load_wake_confirm_cm,
+                                 sched_wake_squash_ex);
         end
         for (int unsigned k = 0; k < DelayStages; k++) begin
           delay_valid_d[k][d][w] = delay_d[k][d][w].valid;
@@ -564,20 +667,22 @@ module grt_sched_wake
     end
   end
 
-  // Keep only the tag in the last stage
-  // Every bit of a vector is confirmed or cancelled before the last stage, and a squash in
-  // the cycle a wakeup leaves no longer stops it, so vector and index are not stored there.
+  // Keep the live bits of each stage, and only the tag in the last one
+  // A squash in the cycle a wakeup leaves no longer stops it, so the last stage needs no index.
   always_ff @(posedge clk_i) begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
       for (int unsigned w = 0; w < WbPorts; w++) begin
         for (int unsigned k = 0; k < LastDelay; k++) begin
           if (delay_valid_d[k][d][w]) begin
-            delay_q[k][d][w] <= '{
-                tag: delay_d[k][d][w].tag,
-                spec: delay_d[k][d][w].spec,
-                rob: delay_d[k][d][w].rob
-            };
+            delay_q[k][d][w] <= '{tag: delay_d[k][d][w].tag, rob: delay_d[k][d][w].rob};
           end
+        end
+        if (delay_valid_d[0][d][w]) begin
+          delay_older_q[d][w]   <= pick(delay_d[0][d][w].spec, status_slot);
+          delay_younger_q[d][w] <= pick(delay_d[0][d][w].spec, broadcast_slot);
+        end
+        if (delay_valid_d[1][d][w]) begin
+          delay_second_q[d][w] <= pick(delay_d[1][d][w].spec, status_slot);
         end
         if (delay_valid_d[LastDelay][d][w]) begin
           delay_last_tag_q[d][w] <= delay_d[LastDelay][d][w].tag;
@@ -586,19 +691,11 @@ module grt_sched_wake
     end
   end
 
-  // Drive the delay line and the confirmed wakeups
+  assign wake_dispatch_delay_dl = delay_now;
+
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
       for (int unsigned w = 0; w < WbPorts; w++) begin
-        for (int unsigned k = 0; k < LastDelay; k++) begin
-          wake_dispatch_delay_dl[k][d][w] = bcast_of(delay_valid_q[k][d][w], delay_q[k][d][w]);
-        end
-        wake_dispatch_delay_dl[LastDelay][d][w] = '{
-            valid: delay_valid_q[LastDelay][d][w],
-            tag: delay_last_tag_q[d][w],
-            spec: '0,
-            rob: '0
-        };
         sched_rename_wakeup_dl[d][w] = '{
             valid: delay_valid_q[LastDelay][d][w],
             tag: delay_last_tag_q[d][w]

@@ -20,10 +20,14 @@ module grt_sched_wake_checker
 
   typedef logic [Horizon-1:0] landing_t;
 
-  landing_t [NumDomains-1:0][WbPorts-1:0] landing_q;
-  landing_t [NumDomains-1:0][WbPorts-1:0] landing_d;
-  landing_t [NumDomains-1:0][WbPorts-1:0] request;
-  logic     [NumDomains-1:0][WbPorts-1:0] collision;
+  // Bits that may be live in a select and when entering each delay stage
+  grt_spec_t                                select_window;
+  grt_spec_t [DelayStages-1:0]              delay_window;
+
+  landing_t  [ NumDomains-1:0][WbPorts-1:0] landing_q;
+  landing_t  [ NumDomains-1:0][WbPorts-1:0] landing_d;
+  landing_t  [ NumDomains-1:0][WbPorts-1:0] request;
+  logic      [ NumDomains-1:0][WbPorts-1:0] collision;
 
   // Domain of a result, loads by their destination
   function automatic int unsigned domain_of(grt_sched_class_e op_class,
@@ -34,6 +38,20 @@ module grt_sched_wake_checker
       default: return int'(GRT_SCHED_INT);
     endcase
   endfunction
+
+  // Mark the slots of the loads selected four and three cycles ago
+  always_comb begin
+    select_window = '0;
+    delay_window  = '0;
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      automatic int unsigned status_slot = (int'(load_wake_slot_sl[l]) + 2) % ShadowSlots;
+      automatic int unsigned broadcast_slot = (int'(load_wake_slot_sl[l]) + 3) % ShadowSlots;
+      select_window[l*ShadowSlots+status_slot] = 1'b1;
+      delay_window[0][l*ShadowSlots+status_slot] = 1'b1;
+      delay_window[0][l*ShadowSlots+broadcast_slot] = 1'b1;
+      delay_window[1][l*ShadowSlots+status_slot] = 1'b1;
+    end
+  end
 
   // Collect the results that selects and notices place on each writeback port
   always_comb begin
@@ -108,6 +126,16 @@ module grt_sched_wake_checker
         iq_wake_select_sl[p].valid |->
         (iq_wake_select_sl[p].spec & (load_wake_cancel_cm | load_wake_confirm_cm)) == '0)
     else $error("port %0d: select vector holds a bit of this cycle's masks", p);
+
+    // The unit keeps only the bits of loads selected four cycles before a select
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        iq_wake_select_sl[p].valid |-> (iq_wake_select_sl[p].spec & ~select_window) == '0)
+    else
+      $error(
+          "port %0d: select vector %h holds a bit of a load not selected four cycles before",
+          p,
+          iq_wake_select_sl[p].spec
+      );
   end
 
   // Loads take a free shadow slot
@@ -126,16 +154,19 @@ module grt_sched_wake_checker
       assert property (@(posedge clk_i) disable iff (!rst_ni) !collision[d][w])
       else $error("domain %0d writeback port %0d: two results in one cycle", d, w);
 
-      // Resolved vectors before the wakeup leaves
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          delay_d[DelayStages-1][d][w].valid |-> delay_d[DelayStages-1][d][w].spec == '0)
-      else
-        $error(
-            "domain %0d writeback port %0d: unresolved vector %h enters the last delay stage",
-            d,
-            w,
-            delay_d[DelayStages-1][d][w].spec
-        );
+      // Resolved vectors before the wakeup leaves, and only live bits before
+      for (genvar k = 0; k < DelayStages; k++) begin : g_stage
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            delay_d[k][d][w].valid |-> (delay_d[k][d][w].spec & ~delay_window[k]) == '0)
+        else
+          $error(
+              "domain %0d writeback port %0d: vector %h enters delay stage %0d with a bit it cannot keep",
+              d,
+              w,
+              delay_d[k][d][w].spec,
+              k
+          );
+      end
     end
   end
 
