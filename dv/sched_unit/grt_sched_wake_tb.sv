@@ -856,7 +856,16 @@ module grt_sched_wake_tb
       .load_iq_result_cm   (load_iq_result_cm)
   );
 
-  wake_model model;
+  wake_model                                         model;
+
+  // Outputs of the last cycle, for the directed checks
+  grt_bcast_t        [  NumDomains-1:0][WbPorts-1:0] last_bus;
+  grt_class_mask_t   [    NumPorts-1:0]              last_ready;
+  grt_sched_wakeup_t [  NumDomains-1:0][WbPorts-1:0] last_wakeup;
+  grt_shadow_slot_t  [NumLoadPorts-1:0]              last_slot;
+  grt_spec_t                                         last_cancel;
+  grt_spec_t                                         last_confirm;
+  grt_load_result_t  [NumLoadPorts-1:0]              last_result;
 
   // ---------------------------------------------------------------------------
   // Checks of one cycle
@@ -1030,6 +1039,13 @@ module grt_sched_wake_tb
       drive();
       #1;
       check_outputs();
+      last_bus     = wake_all_bcast_bc;
+      last_ready   = wake_iq_class_ready_sl;
+      last_wakeup  = sched_rename_wakeup_dl;
+      last_slot    = load_all_slot_sl;
+      last_cancel  = load_all_cancel_cm;
+      last_confirm = load_all_confirm_cm;
+      last_result  = load_iq_result_cm;
       @(posedge clk_i);
       #1;
       model.update();
@@ -1067,8 +1083,170 @@ module grt_sched_wake_tb
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed sequences
+  // Expected values here are written out from the timing rules, apart from the model.
+
+  // Run quiet cycles, with only the given plan in the first
+  task automatic step();
+    model.begin_cycle();
+    run_cycle();
+    model.begin_cycle();
+    model.plan_quiet();
+  endtask
+
+  task automatic quiet(int cycles);
+    repeat (cycles) begin
+      model.begin_cycle();
+      model.plan_quiet();
+      run_cycle();
+    end
+    model.plan_quiet();
+  endtask
+
+  function automatic void expect_bit(logic got, logic expected, string what);
+    if (got !== expected)
+      model.fail($sformatf("directed: %s is %b, expected %b", what, got, expected));
+  endfunction
+
+  function automatic grt_select_t directed_select(
+      grt_sched_class_e op_class, grt_sched_domain_e domain, grt_sched_tag_t tag, grt_rob_t rob);
+    return
+    '{
+        valid: 1'b1,
+        rob: rob,
+        op_class: op_class,
+        dest: '{valid: 1'b1, domain: domain, tag: tag},
+        spec: '0
+    }
+    ;
+  endfunction
+
+  // A divide, its notice in n, the broadcast in n+2, the slot n+3 and the wakeup in n+5
+  task automatic directed_divide(int divider);
+    int port = divider == 0 ? int'(GRT_PORT_I3) : int'(GRT_PORT_F1);
+    grt_sched_class_e op_class = divider == 0 ? GRT_CLASS_DIV : GRT_CLASS_FDIV;
+    int domain = divider == 0 ? 0 : 1;
+    int wb = divider == 0 ? 3 : 5;
+    grt_sched_tag_t tag = grt_sched_tag_t'($urandom);
+    grt_rob_t rob = model.recent_rob();
+    int lead = $urandom_range(6, 1);
+
+    quiet(8);
+    model.plan_select[port] = directed_select(op_class, grt_sched_domain_e'(domain), tag, rob);
+    step();
+    expect_bit(last_ready[port][op_class], 1'b1, "divide class before the divide");
+    for (int c = 0; c < lead; c++) begin
+      step();
+      expect_bit(last_ready[port][op_class], 1'b0, "divide class while the divide runs");
+    end
+
+    // Notice in n
+    model.plan_notice[divider] = '{valid: 1'b1, rob: rob};
+    step();
+    expect_bit(last_ready[port][op_class], 1'b0, "divide class in the notice cycle");
+
+    // n+1: divider free, slot n+3 reserved for FP-to-int on F0
+    step();
+    expect_bit(last_ready[port][op_class], 1'b1, "divide class after the notice");
+    if (divider == 0) expect_bit(last_ready[GRT_PORT_F0][GRT_CLASS_F2I], 1'b0, "FP-to-int in n+1");
+    expect_bit(last_bus[domain][wb].valid, 1'b0, "divide broadcast in n+1");
+
+    // n+2: broadcast, and slot n+3 reserved for alu on I3
+    step();
+    expect_bit(last_bus[domain][wb].valid, 1'b1, "divide broadcast in n+2");
+    if (last_bus[domain][wb].tag !== tag) model.fail("directed: divide broadcasts the wrong tag");
+    if (divider == 0) expect_bit(last_ready[GRT_PORT_I3][GRT_CLASS_ALU], 1'b0, "alu on I3 in n+2");
+    if (divider == 0) expect_bit(last_ready[GRT_PORT_F0][GRT_CLASS_F2I], 1'b1, "FP-to-int in n+2");
+
+    // n+3 to n+5: the wakeup leaves in n+5
+    step();
+    expect_bit(last_bus[domain][wb].valid, 1'b0, "divide broadcast in n+3");
+    step();
+    expect_bit(last_wakeup[domain][wb].valid, 1'b0, "divide wakeup in n+4");
+    step();
+    expect_bit(last_wakeup[domain][wb].valid, 1'b1, "divide wakeup in n+5");
+    if (last_wakeup[domain][wb].tag !== tag)
+      model.fail("directed: divide wakeup carries the wrong tag");
+  endtask
+
+  // A load on M0 with an FP destination, its status in X+4 and its masks in X+5
+  task automatic directed_load(grt_load_kind_e kind);
+    grt_sched_tag_t tag = grt_sched_tag_t'($urandom);
+    grt_fill_id_t fill_id = grt_fill_id_t'($urandom);
+    int slot;
+
+    quiet(8);
+    model.plan_select[GRT_PORT_M0] =
+        directed_select(GRT_CLASS_LOAD, GRT_SCHED_FP, tag, model.recent_rob());
+    step();
+    slot = int'(last_slot[0]);
+    step();
+    step();
+    expect_bit(last_bus[1][2].valid, 1'b0, "load broadcast in X+2");
+
+    // X+3: broadcast with the load's own bit
+    step();
+    expect_bit(last_bus[1][2].valid, 1'b1, "load broadcast in X+3");
+    if (last_bus[1][2].tag !== tag || last_bus[1][2].spec !== grt_spec_t'(1) << slot) begin
+      model.fail($sformatf(
+                 "directed: load broadcast tag %0d spec %h, expected tag %0d slot %0d",
+                 last_bus[1][2].tag,
+                 last_bus[1][2].spec,
+                 tag,
+                 slot
+                 ));
+    end
+
+    // X+4: status
+    model.plan_status[0] = '{valid: 1'b1, kind: kind, fill_id: fill_id};
+    step();
+    expect_bit(last_cancel != '0 || last_confirm != '0, 1'b0, "masks in the status cycle");
+
+    // X+5: masks and the load's own result, with its fill arriving now
+    model.plan_fill[0] = '{valid: 1'b1, fill_id: fill_id};
+    step();
+    expect_bit(last_cancel[slot], kind != GRT_LOAD_HIT, "cancel bit in X+5");
+    expect_bit(last_confirm[slot], kind == GRT_LOAD_HIT, "confirm bit in X+5");
+    expect_bit(last_result[0].valid, 1'b1, "load result in X+5");
+    if (int'(last_result[0].slot) != slot || last_result[0].kind !== kind)
+      model.fail("directed: wrong load result");
+    expect_bit(last_result[0].filled, kind == GRT_LOAD_MISS, "filled in X+5");
+
+    // X+6: the wakeup leaves only after a hit
+    step();
+    expect_bit(last_wakeup[1][2].valid, kind == GRT_LOAD_HIT, "load wakeup in X+6");
+  endtask
+
+  // An alu result in B, a squash in B+1 to B+3, and the wakeup in B+3
+  task automatic directed_squash(int squash_cycle, bit flush, int offset, bit leaves);
+    grt_sched_tag_t tag = grt_sched_tag_t'($urandom);
+    grt_rob_t rob = model.recent_rob();
+    grt_rob_ref_t point = '{valid: 1'b1, rob: model.rob_at(int'(rob) + offset)};
+
+    quiet(8);
+    model.plan_select[GRT_PORT_I0] = directed_select(GRT_CLASS_ALU, GRT_SCHED_INT, tag, rob);
+    for (int c = 0; c <= Delay; c++) begin
+      if (c == squash_cycle) begin
+        if (flush) model.plan_squash.flush = point;
+        else model.plan_squash.redirect = point;
+      end
+      step();
+      if (c == 0) expect_bit(last_bus[0][0].valid, 1'b1, "alu broadcast in its select cycle");
+    end
+    expect_bit(last_wakeup[0][0].valid, leaves, $sformatf(
+               "wakeup after a %s at offset %0d in B+%0d",
+               flush ? "flush" : "redirect",
+               offset,
+               squash_cycle
+               ));
+  endtask
+
   task automatic test_random();
     model.knobs_default();
+    directed_load(GRT_LOAD_HIT);
+    directed_load(GRT_LOAD_MISS);
+    directed_load(GRT_LOAD_RETRY);
     for (int block = 0; block < RandomCycles / 500; block++) begin
       model.knobs_phase();
       run_random(500);
@@ -1092,6 +1270,9 @@ module grt_sched_wake_tb
 
   task automatic test_divider();
     model.knobs_default();
+    for (int round = 0; round < 20; round++) begin
+      directed_divide(round % NumDividers);
+    end
     for (int block = 0; block < RandomCycles / 1000; block++) begin
       model.knobs_phase();
       model.knob_divide_pct = $urandom_range(200, 20);
@@ -1114,6 +1295,17 @@ module grt_sched_wake_tb
 
   task automatic test_delay_squash();
     model.knobs_default();
+    for (int round = 0; round < 4; round++) begin
+      directed_squash(0, 1'b1, 0, 1'b0);
+      directed_squash(1, 1'b1, 0, 1'b0);
+      directed_squash(2, 1'b1, 0, 1'b0);
+      directed_squash(Delay, 1'b1, 0, 1'b1);
+      directed_squash(2, 1'b1, 1, 1'b1);
+      directed_squash(2, 1'b1, -1, 1'b0);
+      directed_squash(1, 1'b0, 0, 1'b1);
+      directed_squash(1, 1'b0, -1, 1'b0);
+      directed_squash(Delay, 1'b0, -1, 1'b1);
+    end
     for (int block = 0; block < RandomCycles / 500; block++) begin
       model.knobs_phase();
       model.knob_redirect_permil = $urandom_range(300, 50);
