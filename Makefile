@@ -29,7 +29,7 @@ TBV_TESTS := $(TB_TESTS) random_vector
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 BUSY_TESTS := random wakeup_alloc bypass reset
-WAKE_TESTS := random divider delay_squash reset
+WAKE_TESTS := random divider delay_squash reset load
 FORMAL_SIM_TESTS := random
 
 # Known issues, one check name per line with its reason

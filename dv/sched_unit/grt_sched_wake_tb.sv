@@ -112,6 +112,8 @@ module grt_sched_wake_tb
     int                                  stat_misses;
     int                                  stat_retries;
     int                                  stat_status_ignored;
+    int                                  stat_status_race;
+    int                                  stat_load_cancelled;
     int                                  stat_filled_early;
     int                                  stat_filled_late;
     int                                  stat_delay_cancelled;
@@ -470,6 +472,9 @@ module grt_sched_wake_tb
         if (loads[i].live && killed(loads[i].spec, loads[i].rob)) begin
           loads[i].live = 1'b0;
           loads[i].squashed = dropped(loads[i].rob, plan_squash);
+          if (!loads[i].squashed) stat_load_cancelled++;
+          if (loads[i].cycle + StatusCycle == cycle && plan_status[loads[i].port].valid)
+            stat_status_race++;
         end
         loads[i].spec &= ~confirm;
         if (loads[i].cycle + StatusCycle == cycle) begin
@@ -1324,6 +1329,32 @@ module grt_sched_wake_tb
     model.require(model.stat_status_ignored, "status of a squashed load");
   endtask
 
+  task automatic test_load();
+    model.knobs_default();
+    directed_load(GRT_LOAD_HIT);
+    directed_load(GRT_LOAD_MISS);
+    directed_load(GRT_LOAD_RETRY);
+    for (int block = 0; block < RandomCycles / 500; block++) begin
+      model.knobs_phase();
+      model.knob_select_pct = $urandom_range(100, 60);
+      model.knob_load_pct = $urandom_range(200, 40);
+      model.knob_spec_pct = $urandom_range(100, 50);
+      model.knob_hit_pct = $urandom_range(60, 0);
+      model.knob_miss_pct = $urandom_range(100 - model.knob_hit_pct, 0);
+      model.knob_fill_pct = $urandom_range(100, 20);
+      model.knob_stale_status_pct = $urandom_range(100, 0);
+      run_random(500);
+      if (block % 20 == 19) model.report("progress");
+    end
+    model.require(model.stat_misses, "accepted miss");
+    model.require(model.stat_retries, "accepted retry");
+    model.require(model.stat_load_cancelled, "load cancelled through a source");
+    model.require(model.stat_status_race, "status of a load dropped in its status cycle");
+    model.require(model.stat_status_ignored, "ignored status");
+    model.require(model.stat_filled_early, "fill in the status cycle");
+    model.require(model.stat_filled_late, "fill in the mask cycle");
+  endtask
+
   task automatic test_reset();
     model.knobs_default();
     for (int round = 0; round < 12; round++) begin
@@ -1370,6 +1401,7 @@ module grt_sched_wake_tb
       "divider":      test_divider();
       "delay_squash": test_delay_squash();
       "reset":        test_reset();
+      "load":         test_load();
       default:        model.fail("unknown test");
     endcase
 
