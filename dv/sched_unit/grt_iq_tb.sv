@@ -134,6 +134,7 @@ module grt_iq_tb
     int                                               stat_filled_early;
     int                                               stat_fill_wakes;
     int                                               stat_load_cancelled;
+    int                                               stat_stray_results;
     int                                               stat_squashes;
     int                                               stat_squashed_entries;
     int                                               stat_full;
@@ -505,6 +506,21 @@ module grt_iq_tb
         bit_resolve[b] = -1;
       end
       own_loads = keep;
+
+      // Now and then a result for a slot that no entry waits on, which the queue must ignore
+      if (IsMem && !plan_result.valid && $urandom_range(99, 0) < 3) begin
+        int slot = $urandom_range(ShadowSlots - 1, 0);
+        bit waited = 1'b0;
+        foreach (entries[e]) if (entries[e].status_wait && entries[e].slot == slot) waited = 1'b1;
+        if (!waited) begin
+          plan_result.valid = 1'b1;
+          plan_result.slot = grt_shadow_slot_t'(slot);
+          plan_result.kind = grt_load_kind_e'($urandom_range(2, 0));
+          plan_result.fill_id = grt_fill_id_t'($urandom);
+          plan_result.filled = 1'($urandom);
+          stat_stray_results++;
+        end
+      end
     endfunction
 
     // Redirects and flushes, and a flush that keeps the reorder window in range
@@ -820,9 +836,10 @@ module grt_iq_tb
           test_name, label, stat_free_at_select, stat_held, stat_free_held, stat_cancel_issued,
           stat_wakeups, stat_wake_cancelled, stat_own_wakeups, stat_back_to_back);
       $display(
-          "[%s] %s loads hit %0d miss %0d (filled early %0d) retry %0d fill wakes %0d cancelled %0d squashes %0d (entries %0d) resets %0d",
+          "[%s] %s loads hit %0d miss %0d (filled early %0d) retry %0d fill wakes %0d cancelled %0d stray %0d squashes %0d (entries %0d) resets %0d",
           test_name, label, stat_hits, stat_misses, stat_filled_early, stat_retries,
-          stat_fill_wakes, stat_load_cancelled, stat_squashes, stat_squashed_entries, stat_resets);
+          stat_fill_wakes, stat_load_cancelled, stat_stray_results, stat_squashes,
+          stat_squashed_entries, stat_resets);
     endfunction
 
     // Demand that the run reached the events of its queue kind
@@ -849,6 +866,8 @@ module grt_iq_tb
       require(stat_retries, "load retry");
       require(stat_filled_early, "miss filled by its status cycle");
       require(stat_fill_wakes, "fill wakeup");
+      require(stat_load_cancelled, "load cancelled while it waits for its status");
+      require(stat_stray_results, "result for a slot that no entry waits on");
     endfunction
 
   endclass
@@ -1062,6 +1081,7 @@ module grt_iq_tb
       if (model.stat_writes == 0) model.fail("no write after reset");
     end
     run_random(2000);
+    model.require(model.stat_resets, "reset");
     model.require_common();
     if (IsMem) model.require_loads();
   endtask

@@ -135,6 +135,11 @@ module grt_iq
   logic             [    NumEntries-1:0]                 entry_fill_wait_q;
 
   // Payload
+  // Payload flops carry no reset, because every field is written with its entry and read only
+  // while the entry is valid. A memory entry keeps one domain bit, the load destination's or the
+  // store data's, since no memory micro-op has both in different domains. The track field holds
+  // the shadow slot while a load waits for its status and the fill identifier while it waits for
+  // its fill.
   fixed_t           [    NumEntries-1:0]                 entry_fixed_q;
   source_group_t    [    NumEntries-1:0]                 entry_source_q;
   logic             [    NumEntries-1:0]                 entry_data_fp_q;
