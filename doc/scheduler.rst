@@ -674,7 +674,12 @@ Build
 -----
 
 The file list ``rtl/sched/grt_sched.f`` holds the block.
-``make lint`` and ``make elab`` include the ``sched`` build with the top ``grt_sched``.
+``make lint`` and ``make elab`` include the ``sched`` build with the top ``grt_sched``, and the lint also covers the block with its checkers (``sched_checkers``).
+
+``make synth-sched`` synthesizes the block through the OpenROAD flow scripts as the flow variant ``sched``, with the port budgets of ``syn/grt_sched.sdc``, and times the netlist at the slow corner with ``syn/grt_sched_sta.tcl``.
+The timing summary gives the worst setup slack of each stage: the select loop (queue, wake and load state into the queues), the queue write (skid buffer into the queues), the arrival path (into the skid buffer), the delay line, the other wake and load state, and the outputs.
+The run fails past 14,400 flip-flop bits or on negative setup slack.
+It is a release check outside ``make ci``.
 
 Model checking
 ~~~~~~~~~~~~~~
