@@ -30,7 +30,7 @@ FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 BUSY_TESTS := random wakeup_alloc bypass reset
 # Issue queue tests, each on the build of its queue kind
-IQ_TESTS := random random_mem random_fp reset
+IQ_TESTS := random random_mem random_fp reset load_timing
 FORMAL_SIM_TESTS := random
 
 # Known issues, one check name per line with its reason
@@ -145,7 +145,7 @@ iq_alu_PORT := 3
 iq_mem_PORT := 4
 iq_fp_PORT := 6
 # Queue kind of each test
-iq_kind = $(if $(filter random_mem reset,$(1)),mem,$(if $(filter random_fp,$(1)),fp,alu))
+iq_kind = $(if $(filter random_mem reset load_timing,$(1)),mem,$(if $(filter random_fp,$(1)),fp,alu))
 
 build-iq: $(IQ_KINDS:%=build-iq_%)
 

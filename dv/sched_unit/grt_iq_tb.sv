@@ -80,6 +80,11 @@ module grt_iq_tb
     grt_squash_t                                      plan_squash;
     bit                                               plan_force_write;
 
+    // Directed writes and a fill at a set cycle
+    grt_entry_t                                       plan_uops             [         $];
+    int                                               forced_fill_id;
+    int                                               forced_fill_cycle;
+
     // Select of this cycle, and its broadcast when it has a single-cycle latency
     grt_select_t                                      expect_select;
     int                                               select_index;
@@ -111,6 +116,7 @@ module grt_iq_tb
     int                                               knob_hit_pct;
     int                                               knob_miss_pct;
     int                                               knob_fill_pct;
+    int                                               knob_stray_pct;
 
     // Event counters
     int                                               stat_writes;
@@ -135,6 +141,7 @@ module grt_iq_tb
     int                                               stat_fill_wakes;
     int                                               stat_load_cancelled;
     int                                               stat_stray_results;
+    int                                               stat_timing_rounds;
     int                                               stat_squashes;
     int                                               stat_squashed_entries;
     int                                               stat_full;
@@ -203,6 +210,9 @@ module grt_iq_tb
       knob_hit_pct        = 50;
       knob_miss_pct       = 35;
       knob_fill_pct       = 25;
+      knob_stray_pct      = 3;
+      forced_fill_id      = -1;
+      forced_fill_cycle   = -1;
     endfunction
 
     // Vary the traffic from phase to phase
@@ -397,12 +407,19 @@ module grt_iq_tb
 
       // Writes within the registered free count
       writes = 0;
-      if (plan_force_write || $urandom_range(99, 0) < knob_write_pct) writes = $urandom_range(2, 1);
+      if (plan_uops.size() > 0) writes = (plan_uops.size() > 1) ? 2 : 1;
+      else if (plan_force_write || $urandom_range(99, 0) < knob_write_pct)
+        writes = $urandom_range(2, 1);
       if (writes > free_expect) writes = free_expect;
       if (free_expect == 0) stat_full++;
       for (int k = 0; k < writes; k++) begin
         plan_write[k].valid = 1'b1;
-        plan_write[k].entry = random_uop(next_rob);
+        if (plan_uops.size() > 0) begin
+          plan_write[k].entry = plan_uops.pop_front();
+          plan_write[k].entry.rob = next_rob;
+        end else begin
+          plan_write[k].entry = random_uop(next_rob);
+        end
         next_rob = rob_add(next_rob, $urandom_range(3, 1));
       end
       // Port 1 alone now and then
@@ -440,8 +457,14 @@ module grt_iq_tb
 
     // Fill identifiers of outstanding misses, and now and then one nobody waits for
     function void plan_fills();
+      if (forced_fill_cycle == cycle) begin
+        plan_fill[0].valid = 1'b1;
+        plan_fill[0].fill_id = grt_fill_id_t'(forced_fill_id);
+        fill_from[forced_fill_id] = -1;
+      end
       for (int f = 0; f < FillPorts; f++) begin
         int ready_ids[$];
+        if (plan_fill[f].valid) continue;
         foreach (fill_from[id])
         if (fill_from[id] >= 0 && fill_from[id] <= cycle) ready_ids.push_back(id);
         if (ready_ids.size() > 0 && $urandom_range(99, 0) < knob_fill_pct) begin
@@ -449,7 +472,7 @@ module grt_iq_tb
           plan_fill[f].valid = 1'b1;
           plan_fill[f].fill_id = grt_fill_id_t'(id);
           fill_from[id] = -1;
-        end else if ($urandom_range(99, 0) < 4) begin
+        end else if ($urandom_range(99, 0) < knob_stray_pct) begin
           plan_fill[f].valid   = 1'b1;
           plan_fill[f].fill_id = grt_fill_id_t'($urandom);
         end
@@ -480,7 +503,7 @@ module grt_iq_tb
           int roll = $urandom_range(99, 0);
           plan_result.valid = 1'b1;
           plan_result.slot = grt_shadow_slot_t'(load.slot);
-          plan_result.fill_id = grt_fill_id_t'($urandom);
+          plan_result.fill_id = grt_fill_id_t'((forced_fill_id >= 0) ? forced_fill_id : $urandom);
           if (roll < knob_hit_pct) begin
             plan_result.kind = GRT_LOAD_HIT;
             plan_confirm[b]  = 1'b1;
@@ -508,7 +531,7 @@ module grt_iq_tb
       own_loads = keep;
 
       // Now and then a result for a slot that no entry waits on, which the queue must ignore
-      if (IsMem && !plan_result.valid && $urandom_range(99, 0) < 3) begin
+      if (IsMem && !plan_result.valid && $urandom_range(99, 0) < knob_stray_pct) begin
         int slot = $urandom_range(ShadowSlots - 1, 0);
         bit waited = 1'b0;
         foreach (entries[e]) if (entries[e].status_wait && entries[e].slot == slot) waited = 1'b1;
@@ -912,7 +935,11 @@ module grt_iq_tb
       .iq_exec_issue_is      (iq_exec_issue_is)
   );
 
-  iq_model model;
+  iq_model  model;
+
+  // Selects seen on the output, for the directed checks
+  grt_rob_t select_log_rob  [$];
+  int       select_log_cycle[$];
 
   // ---------------------------------------------------------------------------
   // Cycle driver
@@ -1028,6 +1055,10 @@ module grt_iq_tb
     sched_iq_squash_ex     = model.plan_squash;
     #1;
     check_outputs();
+    if (iq_wake_select_sl.valid) begin
+      select_log_rob.push_back(iq_wake_select_sl.rob);
+      select_log_cycle.push_back(model.cycle);
+    end
     model.commit();
     @(posedge clk_i);
     #1;
@@ -1086,6 +1117,113 @@ module grt_iq_tb
     if (IsMem) model.require_loads();
   endtask
 
+  // Select cycles of one micro-op from the log
+  function automatic string select_cycles(grt_rob_t rob, int from, ref int cycles[$]);
+    string text = "";
+    cycles.delete();
+    foreach (select_log_rob[n]) begin
+      if (select_log_rob[n] == rob && select_log_cycle[n] >= from) begin
+        cycles.push_back(select_log_cycle[n]);
+        text = {text, $sformatf(" %0d", select_log_cycle[n] - from)};
+      end
+    end
+    return text;
+  endfunction
+
+  // Check the replay timing of the specification with one load and a dependent store
+  // The load hits, misses or retries on its first select and hits on its replay. A dependent
+  // must be selected four cycles after the load, a retried load six cycles after its select, and
+  // a missed load at the later of six cycles after its select and one cycle after its fill.
+  task automatic test_load_timing();
+    model.knob_write_pct = 0;
+    model.knob_bcast_pct = 0;
+    model.knob_squash_permil = 0;
+    model.knob_ext_load_pct = 0;
+    model.knob_class_pct = 100;
+    model.knob_fill_pct = 0;
+    model.knob_stray_pct = 0;
+    for (int round = 0; round < 63; round++) begin
+      int kind = round % 3;
+      int delay = (round / 3) % 7;
+      grt_entry_t load;
+      grt_entry_t store;
+      grt_rob_t load_rob;
+      grt_rob_t store_rob;
+      int load_cycles[$];
+      int store_cycles[$];
+      int expect_load[$];
+      int expect_store[$];
+      int first;
+      int replay;
+      string load_text;
+      string store_text;
+
+      // Start from an empty queue
+      while (model.entries.size() > 0) run_cycle();
+      select_log_rob.delete();
+      select_log_cycle.delete();
+
+      // Write the load and its dependent store in one cycle
+      load = '0;
+      load.op_class = GRT_CLASS_LOAD;
+      load.dest = '{valid: 1'b1, domain: GRT_SCHED_INT, tag: grt_sched_tag_t'(100 + round % 50)};
+      load.src[0] = '{valid: 1'b1, domain: GRT_SCHED_INT, tag: 8'd1, ready: 1'b1, spec: '0};
+      store = '0;
+      store.op_class = GRT_CLASS_STORE;
+      store.src[0] = '{
+          valid: 1'b1,
+          domain: GRT_SCHED_INT,
+          tag: load.dest.tag,
+          ready: 1'b0,
+          spec: '0
+      };
+      load_rob = model.next_rob;
+      model.plan_uops = '{load, store};
+      model.knob_hit_pct = (kind == 0) ? 100 : 0;
+      model.knob_miss_pct = (kind == 1) ? 100 : 0;
+      model.forced_fill_id = 5;
+      run_cycle();
+      store_rob = model.entries[model.entries.size()-1].rob;
+
+      // Place the fill once the select cycle is known
+      while (select_log_rob.size() == 0) run_cycle();
+      first = select_log_cycle[0];
+      model.forced_fill_cycle = (kind == 1) ? first + 4 + delay : -1;
+      while (model.cycle <= first + 5) run_cycle();
+      model.knob_hit_pct = 100;
+      repeat (20) run_cycle();
+
+      // Compare with the specified cycles
+      replay = (kind == 1) ? ((first + 6 > first + 4 + delay + 1) ? first + 6 : first + 4 + delay + 1) : first + 6;
+      expect_load = '{first};
+      expect_store = '{first + 4};
+      if (kind != 0) begin
+        expect_load.push_back(replay);
+        expect_store.push_back(replay + 4);
+      end
+      load_text  = select_cycles(load_rob, first, load_cycles);
+      store_text = select_cycles(store_rob, first, store_cycles);
+      if (load_cycles != expect_load || store_cycles != expect_store) begin
+        model.fail($sformatf(
+                   "round %0d kind %0d fill delay %0d: load selected at%s, store at%s (cycles after the first select)",
+                   round,
+                   kind,
+                   delay,
+                   load_text,
+                   store_text
+                   ));
+      end
+      if (model.entries.size() != 0)
+        model.fail($sformatf("round %0d: queue not empty after the round", round));
+      model.forced_fill_id = -1;
+      model.forced_fill_cycle = -1;
+      model.stat_timing_rounds++;
+      $display("[%s] round %0d kind %0d fill delay %0d: load at%s, store at%s", model.test_name,
+               round, kind, delay, load_text, store_text);
+    end
+    model.require(model.stat_timing_rounds, "timing round");
+  endtask
+
   initial begin
     model = new();
     if (!$value$plusargs("test=%s", model.test_name)) model.test_name = "random";
@@ -1112,6 +1250,10 @@ module grt_iq_tb
         test_random(80000);
       end
       "reset": test_reset();
+      "load_timing": begin
+        if (!IsMem) model.fail("load_timing runs on a memory queue build");
+        test_load_timing();
+      end
       default: model.fail("unknown test");
     endcase
 
