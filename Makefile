@@ -31,7 +31,7 @@ MVELIM_TESTS := random saturate shared_root queue_full retire_mix
 BUSY_TESTS := random wakeup_alloc bypass reset
 WAKE_TESTS := random divider delay_squash reset load
 # Issue queue tests, each on the build of its queue kind
-IQ_TESTS := random random_mem random_fp reset
+IQ_TESTS := random random_mem random_fp reset load_timing
 FORMAL_SIM_TESTS := random
 # Tests of the issue scheduler's testbench
 SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_hit dir_miss_tree dir_pointer_miss \
@@ -180,7 +180,7 @@ iq_alu_PORT := 3
 iq_mem_PORT := 4
 iq_fp_PORT := 6
 # Queue kind of each test
-iq_kind = $(if $(filter random_mem reset,$(1)),mem,$(if $(filter random_fp,$(1)),fp,alu))
+iq_kind = $(if $(filter random_mem reset load_timing,$(1)),mem,$(if $(filter random_fp,$(1)),fp,alu))
 
 build-iq: $(IQ_KINDS:%=build-iq_%)
 
