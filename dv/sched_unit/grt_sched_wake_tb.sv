@@ -791,9 +791,10 @@ module grt_sched_wake_tb
           test_name, phase, stat_blocked_alu, stat_blocked_f2i, stat_blocked_f2f,
           stat_divider_busy, stat_notices, stat_notice_ignored, stat_notice_dropped,
           stat_divide_cancelled, stat_divide_squashed);
-      $display("[%s] %s loads hit %0d miss %0d retry %0d ignored %0d filled early %0d late %0d",
-               test_name, phase, stat_hits, stat_misses, stat_retries, stat_status_ignored,
-               stat_filled_early, stat_filled_late);
+      $display(
+          "[%s] %s loads hit %0d miss %0d retry %0d ignored %0d (status cycle %0d) cancelled %0d filled early %0d late %0d",
+          test_name, phase, stat_hits, stat_misses, stat_retries, stat_status_ignored,
+          stat_status_race, stat_load_cancelled, stat_filled_early, stat_filled_late);
       $display(
           "[%s] %s delay cancelled %0d squashed %0d/%0d/%0d flush survivors %0d exact %0d both %0d pending cancelled %0d squashed %0d resets %0d",
           test_name, phase, stat_delay_cancelled, stat_delay_squashed[0], stat_delay_squashed[1],

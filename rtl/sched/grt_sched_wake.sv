@@ -51,7 +51,7 @@ module grt_sched_wake
   typedef struct packed {
     grt_sched_dest_t dest;
     grt_rob_t        rob;
-    grt_spec_t       spec;
+    port_bits_t      source;
   } divide_t;
 
   typedef logic [ReserveBits:1] reserve_t;
@@ -251,7 +251,28 @@ module grt_sched_wake
 
 
   // ---------------------------------------------------------------------------
+  // Live vector bits
+  // A select in cycle s holds only bits of loads selected in s-4, because older loads are
+  // resolved by the masks of s and younger ones have not broadcast yet. Pipelines and the
+  // delay line therefore keep one bit per load port for each load age they can still hold,
+  // and the slot of that age follows from the slot counter.
+
+  grt_shadow_slot_t [NumLoadPorts-1:0] mask_slot;
+  grt_shadow_slot_t [NumLoadPorts-1:0] status_slot;
+  grt_shadow_slot_t [NumLoadPorts-1:0] broadcast_slot;
+
+  // Name the slots of the loads selected in t-5, t-4 and t-3
+  always_comb begin
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      mask_slot[l]      = slot_after(load_wake_slot_sl[l], slot_sum_t'(MaskAhead));
+      status_slot[l]    = slot_after(load_wake_slot_sl[l], slot_sum_t'(StatusAhead));
+      broadcast_slot[l] = slot_after(load_wake_slot_sl[l], slot_sum_t'(BroadcastAhead));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Divider records
+  // A record keeps the bits of its sources' loads, which resolve in the cycle after the select.
 
   logic    [NumDividers-1:0] divide_valid_q;
   logic    [NumDividers-1:0] divide_valid_d;
@@ -259,20 +280,21 @@ module grt_sched_wake
   logic    [NumDividers-1:0] divide_live;
   logic    [NumDividers-1:0] divide_enable;
   logic    [NumDividers-1:0] notice_hit;
+  logic    [NumDividers-1:0] notice_valid;
   divide_t [NumDividers-1:0] divide_q;
   divide_t [NumDividers-1:0] divide_d;
-  logic    [NumDividers-1:0] notice_valid;
 
   always_comb begin
     for (int unsigned i = 0; i < NumDividers; i++) begin
       automatic grt_select_t select = iq_wake_select_sl[divider_port(i)];
+      automatic grt_spec_t   spec = place(divide_q[i].source, mask_slot);
 
       // Match the notice
       notice_hit[i] = divide_valid_q[i] && exec_wake_notice_ex[i].valid
           && (exec_wake_notice_ex[i].rob == divide_q[i].rob);
       notice_valid[i] = survives(
         notice_hit[i] && divide_q[i].dest.valid,
-        divide_q[i].spec,
+        spec,
         divide_q[i].rob,
         load_wake_cancel_cm,
         sched_wake_squash_ex
@@ -281,14 +303,17 @@ module grt_sched_wake
       // Start, age and end the record
       divide_take[i] = select.valid && (select.op_class == grt_sched_class_e'(divider_class(i))) &&
           !squashed(select.rob, sched_wake_squash_ex);
-      divide_live[i] = divide_valid_q[i] && !(|(divide_q[i].spec & load_wake_cancel_cm))
-          && !squashed(divide_q[i].rob, sched_wake_squash_ex);
+      divide_live[i] = survives(divide_valid_q[i], spec, divide_q[i].rob, load_wake_cancel_cm,
+                                sched_wake_squash_ex);
       divide_valid_d[i] = divide_take[i] || (divide_live[i] && !notice_hit[i]);
       divide_enable[i] = divide_take[i] || divide_valid_q[i];
-      divide_d[i] = divide_q[i];
-      divide_d[i].spec = divide_q[i].spec & ~load_wake_confirm_cm;
+      divide_d[i] = '{dest: divide_q[i].dest, rob: divide_q[i].rob, source: '0};
       if (divide_take[i]) begin
-        divide_d[i] = '{dest: select.dest, rob: select.rob, spec: select.spec};
+        divide_d[i] = '{
+            dest: select.dest,
+            rob: select.rob,
+            source: pick(select.spec, status_slot)
+        };
       end
     end
   end
@@ -378,26 +403,6 @@ module grt_sched_wake
           end
         end
       end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Live vector bits
-  // A select in cycle s holds only bits of loads selected in s-4, because older loads are
-  // resolved by the masks of s and younger ones have not broadcast yet. Pipelines and the
-  // delay line therefore keep one bit per load port for each load age they can still hold,
-  // and the slot of that age follows from the slot counter.
-
-  grt_shadow_slot_t [NumLoadPorts-1:0] mask_slot;
-  grt_shadow_slot_t [NumLoadPorts-1:0] status_slot;
-  grt_shadow_slot_t [NumLoadPorts-1:0] broadcast_slot;
-
-  // Name the slots of the loads selected in t-5, t-4 and t-3
-  always_comb begin
-    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
-      mask_slot[l]      = slot_after(load_wake_slot_sl[l], slot_sum_t'(MaskAhead));
-      status_slot[l]    = slot_after(load_wake_slot_sl[l], slot_sum_t'(StatusAhead));
-      broadcast_slot[l] = slot_after(load_wake_slot_sl[l], slot_sum_t'(BroadcastAhead));
     end
   end
 
