@@ -249,7 +249,6 @@ module grt_sched_wake
     return spec;
   endfunction
 
-
   // ---------------------------------------------------------------------------
   // Live vector bits
   // A select in cycle s holds only bits of loads selected in s-4, because older loads are
