@@ -31,7 +31,15 @@ TBV_TESTS := $(TB_TESTS) random_vector
 FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix table_takes table_full
 BUSY_TESTS := random wakeup_alloc bypass reset
+WAKE_TESTS := random divider delay_squash reset load
+# Issue queue tests, each on the build of its queue kind
+IQ_TESTS := random random_mem random_fp reset load_timing
 FORMAL_SIM_TESTS := random
+# Tests of the issue scheduler's testbench
+SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_hit dir_miss_tree dir_pointer_miss \
+  dir_retry dir_fill_status dir_shared_fill dir_redirect_shadow dir_flush_delay dir_full_queue dir_five_loads \
+  dir_arrival_cancel dir_reset_dispatch random_mix random_knobs random_load random_squash random_full random_fp random_reset \
+  perf_issue perf_chain perf_load
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
@@ -43,21 +51,47 @@ scalar_FILES := -f rtl/grt_scalar.f
 small_FILES := -f rtl/grt_scalar.f +define+GRT_SMALL
 checkers_FILES := -f rtl/grt_scalar.f -f rtl/grt_checkers.f
 vector_FILES := -f rtl/grt_vector.f
+sched_FILES := -f rtl/sched/grt_sched.f
+sched_checkers_FILES := -f rtl/sched/grt_sched.f -f rtl/sched/grt_sched_checkers.f
+
+# Top of each build, the rename block unless named here
+sched_TOP := grt_sched
+sched_checkers_TOP := grt_sched
+build_top = $(or $($(1)_TOP),grt_rename)
+
+# Lint waivers of the scheduler builds
+# The scheduler package's class tables give unique case statements a default for the unused
+# encodings of the 4-bit class, which slang counts as redundant.
+sched_VLT := rtl/sched/grt_sched_lint.vlt
+sched_checkers_VLT := $(sched_VLT)
+sched_SLANG_WAIVERS := -Wno-case-redundant-default
+sched_checkers_SLANG_WAIVERS := $(sched_SLANG_WAIVERS)
+
+# Elaboration script of each build
+sched_ELAB := syn/grt_sched_elab.ys
+
+# A space, for joining words
+empty :=
+space := $(empty) $(empty)
 
 # Tools
-VERILATOR_LINT := verilator --lint-only -Wall --top-module grt_rename rtl/grt_lint.vlt
+VERILATOR_LINT := verilator --lint-only -Wall rtl/grt_lint.vlt
 VERILATOR_SIM := verilator --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) rtl/grt_lint.vlt
 YOSYS := env TMPDIR=/tmp yosys
 # Allow casts that only change the width at full size, since they are no-ops in the small configuration.
 SLANG_WAIVERS := -Wno-useless-cast
-SLANG := slang --top grt_rename -Wextra -Werror $(SLANG_WAIVERS)
+SLANG := slang -Wextra -Werror $(SLANG_WAIVERS)
 
-LINT_BUILDS := scalar small checkers vector
+LINT_BUILDS := scalar small checkers vector sched sched_checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
-  $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(FORMAL_SIM_TESTS:%=formal_sim.%)
+  $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(WAKE_TESTS:%=wake.%) $(FORMAL_SIM_TESTS:%=formal_sim.%) \
+  $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
+
+# Scheduler replay of every integer and FP program, and its throughput on each
+SCHED_REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(case) sched_replay_perf.$(case))
 
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
@@ -66,7 +100,8 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
 .PHONY: model
-.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-formal_sim synth-run sta sta-check sta-run
+.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-iq build-formal_sim
+.PHONY: build-sched_tb synth-run synth-sched sta sta-check sta-run
 
 all: ci
 
@@ -82,14 +117,27 @@ ci:
 # Lint
 lint:
 	@rm -rf build/results/lint
-	@$(SUBMAKE) -j$(JOBS) -Otarget $(LINT_BUILDS:%=lint-verilator.%) $(LINT_BUILDS:%=lint-slang.%)
+	@$(SUBMAKE) -j$(JOBS) -Otarget $(LINT_BUILDS:%=lint-verilator.%) $(LINT_BUILDS:%=lint-slang.%) \
+	  $(IQ_PORTS:%=lint-iq-verilator.%) $(IQ_PORTS:%=lint-iq-slang.%)
 	@$(SUMMARY) lint $(SUMMARY_END)
 
 lint-verilator.%:
-	@$(CHECK) lint verilator.$* -- $(VERILATOR_LINT) $($*_FILES)
+	@$(CHECK) lint verilator.$* -- $(VERILATOR_LINT) --top-module $(call build_top,$*) $($*_VLT) $($*_FILES)
 
 lint-slang.%:
-	@$(CHECK) lint slang.$* -- $(SLANG) $($*_FILES)
+	@$(CHECK) lint slang.$* -- $(SLANG) --top $(call build_top,$*) $($*_SLANG_WAIVERS) $($*_FILES)
+
+# Issue queue alone, once per port number, with the package's own warnings left to the block lint
+IQ_PORTS := 0 1 2 3 4 5 6 7
+IQ_FILES := rtl/sched/grt_sched_pkg.sv rtl/sched/grt_iq_age.sv rtl/sched/grt_iq.sv
+
+lint-iq-verilator.%:
+	@$(CHECK) lint verilator.iq_$* -- verilator --lint-only -Wall --top-module grt_iq -GPort=3\'d$* \
+	  rtl/sched/grt_iq_lint.vlt $(IQ_FILES)
+
+lint-iq-slang.%:
+	@$(CHECK) lint slang.iq_$* -- slang --top grt_iq -Wextra -Werror --suppress-warnings rtl/sched/grt_sched_pkg.sv \
+	  -G "Port=grt_sched_pkg::grt_sched_port_e'($*)" $(IQ_FILES)
 
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
@@ -122,12 +170,31 @@ $(eval $(call testbench,tbv,tb_vector,tb_vector,grt_tb,-f rtl/grt_vector.f -f rt
 $(eval $(call testbench,free,free,free_tb,grt_free_tb,-f dv/unit/free.f))
 $(eval $(call testbench,free_small,free_small,free_tb_small,grt_free_tb,-GNumPhys=16 -GNumMapped=7 -f dv/unit/free.f))
 $(eval $(call testbench,busy,busy,busy_tb,grt_busy_tb,-f dv/unit/busy.f))
+$(eval $(call testbench,wake,wake,wake_tb,grt_sched_wake_tb,-f dv/sched_unit/wake.f))
 
 build-mvelim:
 	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
 
+# One issue queue build per queue kind: ALU3, MEM0 and FP0
+IQ_KINDS := alu mem fp
+iq_alu_PORT := 3
+iq_mem_PORT := 4
+iq_fp_PORT := 6
+# Queue kind of each test
+iq_kind = $(if $(filter random_mem reset load_timing,$(1)),mem,$(if $(filter random_fp,$(1)),fp,alu))
+
+build-iq: $(IQ_KINDS:%=build-iq_%)
+
+build-iq_%:
+	@$(call build,iq_$*,grt_iq_tb,-GQueuePort=$(iq_$*_PORT) -f dv/sched_unit/iq.f)
+
 build-formal_sim:
 	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
+
+SCHED_FILES := -f rtl/sched/grt_sched.f -f rtl/sched/grt_sched_checkers.f
+
+build-sched_tb:
+	@$(call build,sched_tb,grt_sched_tb,$(SCHED_FILES) -f dv/sched/tb.f)
 
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
@@ -137,11 +204,15 @@ run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
 
 test:
 	@rm -rf build/results/test
-	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%)
+	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%) \
+	  $(SCHED_REPLAY_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
 test-mvelim.%: build-mvelim
 	@$(call run_test,mvelim.$*,build/mvelim_tb/grt_mvelim_tb,$*)
+
+test-iq.%: build-iq
+	@$(call run_test,iq.$*,build/iq_$(call iq_kind,$*)/grt_iq_tb,$*)
 
 # Spike replay
 # A failed or missing trace rule removes the trace, so both replays of that program fail on the missing file.
@@ -181,21 +252,31 @@ test-replay_perf.int: $$(REPLAY_INT_RUNS)
 	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log) < /dev/null
 	@sed 's/^/       /' build/logs/replay_perf.int.log
 
+test-sched.%: build-sched_tb
+	@$(call run_test,sched.$*,build/sched_tb/grt_sched_tb,$*)
+
+test-sched_replay.%: build-sched_tb case-trace.%
+	@$(call run_test,sched_replay.$*,build/sched_tb/grt_sched_tb,replay) +trace_file=build/cases/$*.trace
+
+test-sched_replay_perf.%: build-sched_tb case-trace.%
+	@$(call run_test,sched_replay_perf.$*,build/sched_tb/grt_sched_tb,replay_perf) +trace_file=build/cases/$*.trace
+	@grep -h '^\[[0-9]*\] throughput' build/logs/sched_replay_perf.$*.log | sed 's/^/       /' || true
+
 test-formal_sim.%: build-formal_sim
 	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
 
 # Elaboration
 elab:
 	@rm -rf build/results/elab
-	@$(SUBMAKE) -j2 -Otarget elab-scalar elab-small elab-vector
+	@$(SUBMAKE) -j2 -Otarget elab-scalar elab-small elab-vector elab-sched
 	@$(SUMMARY) elab $(SUMMARY_END)
 
 elab-%:
 	@mkdir -p build/elab
 	@$(CHECK) elab elab.$* -- $(YOSYS) -q -l build/elab/$*.log \
-	  -p 'read_slang $($*_FILES) --top grt_rename; script syn/grt_elab.ys'
+	  -p 'read_slang $($*_FILES) --top $(call build_top,$*); script $(or $($*_ELAB),syn/grt_elab.ys)'
 	@grep -q '^PASS' build/results/elab/elab.$* || { \
-	  sed -n '/^== loops/,/^== end/p' build/elab/$*.log | grep -E '^(== |grt_rename/|Warning: |    wire )' | grep -v '^== end'; \
+	  sed -n '/^== loops/,/^== end/p' build/elab/$*.log | grep -E '^(== |$(call build_top,$*)/|Warning: |    wire )' | grep -v '^== end'; \
 	  grep -E '^ERROR|error:' build/elab/$*.log; } | head -n 60 | sed 's/^/       /'
 
 # Synthesis through the OpenROAD flow scripts
@@ -210,13 +291,24 @@ scalar_FF_LIMIT := 14000
 vector_FF_LIMIT := 18000
 scalar_STA_REPORT := build/sta/grt_rename_sta.rpt
 vector_STA_REPORT := build/sta/grt_rename_vector_sta.rpt
+# The issue scheduler is a design of its own, with its own constraints, timing script and stages.
+# It synthesizes through make synth-sched, outside make synth.
+sched_VARIANT := sched
+sched_DESIGN := grt_sched
+sched_FF_LIMIT := 14400
+sched_STA_REPORT := build/sta/grt_sched_sta.rpt
+sched_STA_SCRIPT := syn/grt_sched_sta.tcl
+sched_STA_STAGES := select_loop queue_write arrival delay_line broadcast ports
+SYNTH_DESIGN = $(or $($(SYNTH_BUILD)_DESIGN),grt_rename)
+STA_SCRIPT = $(or $($(SYNTH_BUILD)_STA_SCRIPT),syn/grt_sta.tcl)
+STA_STAGES = $(or $($(SYNTH_BUILD)_STA_STAGES),S1 S2 retirement recovery handshake)
 # Call the flow and name its folders, given the kind of folder and the variant
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk
-flow_dir = build/orfs/$(1)/asap7/grt_rename/$(2)
+flow_dir = build/orfs/$(1)/asap7/$(or $(3),grt_rename)/$(2)
 SCALAR_NETLIST := $(call flow_dir,results,base)/1_2_yosys.v
 ORFS = $(FLOW_MAKE) FLOW_VARIANT=$($(SYNTH_BUILD)_VARIANT)
-ORFS_REPORTS = $(call flow_dir,reports,$($(SYNTH_BUILD)_VARIANT))
-ORFS_RESULTS = $(call flow_dir,results,$($(SYNTH_BUILD)_VARIANT))
+ORFS_REPORTS = $(call flow_dir,reports,$($(SYNTH_BUILD)_VARIANT),$(SYNTH_DESIGN))
+ORFS_RESULTS = $(call flow_dir,results,$($(SYNTH_BUILD)_VARIANT),$(SYNTH_DESIGN))
 SYNTH_STAT = $(ORFS_REPORTS)/synth_stat.txt
 FF_LIMIT = $($(SYNTH_BUILD)_FF_LIMIT)
 
@@ -224,6 +316,9 @@ synth:
 	@rm -rf build/results/synth
 	@$(SUBMAKE) -j2 -Otarget $(SYNTH_BUILDS:%=synth-check.%)
 	@$(SUMMARY) synth $(SUMMARY_END)
+
+synth-sched:
+	@$(SUBMAKE) SYNTH_BUILDS=sched synth
 
 synth-check.%:
 	@$(CHECK) synth synth.$* --timeout 3600 -- $(SUBMAKE) SYNTH_BUILD=$* synth-run
@@ -238,7 +333,7 @@ synth-check.%:
 synth-run:
 	$(ORFS) clean_synth
 	$(ORFS) -j1 synth
-	@bits=$$(awk '/^=== / { top = ($$2 == "grt_rename") } \
+	@bits=$$(awk '/^=== / { top = ($$2 == "$(SYNTH_DESIGN)") } \
 	  top && $$1 ~ /^[0-9]+$$/ { cell = $$NF; n = 1; seen += cell == "cells"; generic += cell ~ /^\$$/; \
 	    if (match(cell, /V[0-9]+X/)) n = substr(cell, RSTART + 1, RLENGTH - 2); \
 	    if (match(cell, /H[0-9]+V/)) n *= substr(cell, RSTART + 1, RLENGTH - 2); \
@@ -329,15 +424,15 @@ sta-run:
 	bc=$$($(ORFS) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
 	if [ -z "$$wc" ] || [ -z "$$bc" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
 	echo "sta on $(ORFS_RESULTS)/1_2_yosys.v, report in $(STA_REPORT)"; \
-	env STA_NETLIST=$(ORFS_RESULTS)/1_2_yosys.v STA_SDC=$(ROOT)/syn/grt_rename.sdc \
+	env STA_NETLIST=$(ORFS_RESULTS)/1_2_yosys.v STA_SDC=$(ROOT)/syn/$(SYNTH_DESIGN).sdc \
 	  WC_LIB_FILES="$$wc" BC_LIB_FILES="$$bc" \
-	  sta -no_init -no_splash -exit syn/grt_sta.tcl > $(STA_REPORT) 2>&1
+	  sta -no_init -no_splash -exit $(STA_SCRIPT) > $(STA_REPORT) 2>&1
 	@awk '/^== summary/ { on = 1 } \
-	  on && /^stage (S1|S2|retirement|recovery|handshake): worst setup slack -?[0-9.]+ ps/ { stage[$$2] = 1; if ($$6 < 0) bad = 1 } \
+	  on && /^stage ($(subst $(space),|,$(STA_STAGES))): worst setup slack -?[0-9.]+ ps/ { stage[$$2] = 1; if ($$6 < 0) bad = 1 } \
 	  on && /^overall: worst setup slack -?[0-9.]+ ps/ { overall = 1; if ($$5 < 0) bad = 1 } \
 	  /^== end/ { done = 1 } \
 	  END { n = 0; for (s in stage) n++; \
-	    if (!done || n != 5 || !overall) { print "timing summary incomplete in $(STA_REPORT)"; exit 1 } \
+	    if (!done || n != $(words $(STA_STAGES)) || !overall) { print "timing summary incomplete in $(STA_REPORT)"; exit 1 } \
 	    if (bad) { print "negative setup slack at WC, see $(STA_REPORT)"; exit 1 } }' $(STA_REPORT)
 
 # Gate-level checks of the synthesized scalar netlist, outside CI
@@ -447,7 +542,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -458,7 +553,7 @@ COVERAGE_DATA := build/coverage/data
 COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
-coverage_scalar_CHECKS := $(filter-out tbv.%,$(TEST_CHECKS))
+coverage_scalar_CHECKS := $(filter-out tbv.% sched.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
 COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))
