@@ -121,8 +121,6 @@ module grt_iq_tb
     // Event counters
     int                                               stat_writes;
     int                                               stat_write_dropped;
-    int                                               stat_write_woken;
-    int                                               stat_write_cancelled;
     int                                               stat_selects;
     int                                               stat_select_squashed;
     int                                               stat_select_blocked;
@@ -777,13 +775,6 @@ module grt_iq_tb
           entry.src[s].tag = uop.src[s].tag;
           entry.src[s].ready = !uop.src[s].valid || uop.src[s].ready;
           entry.src[s].spec = uop.src[s].valid ? uop.src[s].spec : '0;
-          if (uop.src[s].valid && !uop.src[s].ready) begin
-            entry.src[s] = snoop(entry.src[s]);
-            if (entry.src[s].ready) stat_write_woken++;
-          end else if (uop.src[s].valid) begin
-            entry.src[s] = snoop(entry.src[s]);
-            if (!entry.src[s].ready) stat_write_cancelled++;
-          end
         end
         kept.push_back(entry);
         stat_writes++;
@@ -851,9 +842,8 @@ module grt_iq_tb
 
     function void report(string label);
       $display(
-          "[%s] %s cycle %0d writes %0d (dropped %0d, woken %0d, cancelled %0d) full %0d selects %0d (squashed %0d, blocked %0d)",
-          test_name, label, cycle, stat_writes, stat_write_dropped, stat_write_woken,
-          stat_write_cancelled, stat_full, stat_selects, stat_select_squashed, stat_select_blocked);
+          "[%s] %s cycle %0d writes %0d (dropped %0d) full %0d selects %0d (squashed %0d, blocked %0d)",
+          test_name, label, cycle, stat_writes, stat_write_dropped, stat_full, stat_selects, stat_select_squashed, stat_select_blocked);
       $display(
           "[%s] %s freed at select %0d held %0d freed held %0d cancelled issued %0d wakeups %0d (cancelled %0d, own %0d, chained %0d)",
           test_name, label, stat_free_at_select, stat_held, stat_free_held, stat_cancel_issued,
@@ -869,8 +859,6 @@ module grt_iq_tb
     function void require_common();
       require(stat_writes, "write");
       require(stat_write_dropped, "write dropped by a squash");
-      require(stat_write_woken, "write woken in its write cycle");
-      require(stat_write_cancelled, "write cancelled in its write cycle");
       require(stat_full, "full queue");
       require(stat_selects, "select");
       require(stat_select_squashed, "select squashed in its cycle");

@@ -212,7 +212,8 @@ module grt_iq
     end
   end
 
-  // Form the entries being written, with this cycle's wakeups and masks
+  // Form the entries being written
+  // Dispatch has applied this cycle's broadcasts and masks, so the sources are stored as written.
   always_comb begin
     for (int unsigned k = 0; k < QueueWrites; k++) begin
       grt_entry_t entry;
@@ -224,15 +225,10 @@ module grt_iq
       write_data_fp_qw[k] = entry.dest.valid ? (entry.dest.domain == GRT_SCHED_FP) :
           (entry.src[1].domain == GRT_SCHED_FP);
       for (int unsigned s = 0; s < EntrySources; s++) begin
-        source_t           source;
-        grt_sched_domain_e domain;
-        source.valid = entry.src[s].valid;
-        source.tag = entry.src[s].tag;
-        source.ready = !entry.src[s].valid || entry.src[s].ready;
-        source.spec = entry.src[s].valid ? entry.src[s].spec : '0;
-        domain = source_domain(s, write_data_fp_qw[k]);
-        write_source_qw[k][s] =
-            snoop_source(source, domain, wake_iq_bcast_bc, load_iq_cancel_cm, load_iq_confirm_cm);
+        write_source_qw[k][s].valid = entry.src[s].valid;
+        write_source_qw[k][s].tag   = entry.src[s].tag;
+        write_source_qw[k][s].ready = !entry.src[s].valid || entry.src[s].ready;
+        write_source_qw[k][s].spec  = entry.src[s].valid ? entry.src[s].spec : '0;
       end
     end
   end
