@@ -171,3 +171,44 @@ The changes of the area revision were reviewed in the same way before they were 
      - High
      - In a restore cycle the write ports carry the checkpoint's records and the walk beat of that cycle is dropped. The records win over the copy, the oldest slot wins among them and a flush copy wins over both. An assertion checks that no walk entry is valid in a restore cycle.
      - ``dir_restore_repeat``, ``dir_restore_walk``, ``dir_split_checkpoint``, assertions ``a_restore_copy`` and ``a_restore_no_walk``
+
+Issue scheduler
+---------------
+
+The scheduler's architecture was reviewed in the same way before its RTL was written.
+The replay models of ``make model`` (``doc/scheduler_model.rst``) were written at the same time as the RTL, and each of their deliberate faults reproduces one of these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - addi x5 broadcasts I100 in cycle 10 and retires at writeback in cycle 11, when the next micro-op raises an exception flush. If the flush dropped every delay-line entry, I100's confirmed wakeup would never leave. The rename block restores x5 to I100 from its committed map with the ready bit low, and the handler's use of x5 never issues.
+     - Critical
+     - The flush names the excepting micro-op and drops only it and younger micro-ops. Delay-line entries of older micro-ops still leave.
+     - ``sched.dir_flush_delay``, ``sched.random_squash``, ``wake.delay_squash``, model fault ``flush_older``
+   * - SR-2
+     - Load A broadcasts I50 with vector {a} in cycle 103 and misses, and the cancel is applied in 105. A group presented in 105 matches A's delay-line entry, and if only stored vectors saw the cancel it would register I50 ready with {a}. Its consumer issues on the missed value and is later confirmed when slot a is reused by a hit. A consumer capturing a bus in the cancel cycle escapes the same way.
+     - Critical
+     - The masks of a cycle apply to every vector written in that cycle (arrival match, bus capture, skid-buffer and queue writes, issue register) as well as to stored ones.
+     - ``sched.dir_arrival_cancel``, ``sched.random_load``, model faults ``arrival_cancel``, ``skid_cancel`` and ``bus_cancel``
+   * - SR-3
+     - A divide issued in the shadow of load A keeps {a}. A hits and its entry is freed. Two cycles later load A2 takes the same slot and misses, and the cancel {a} drops the still-running divide, which no entry will issue again, so its record waits for a notice forever.
+     - High
+     - The confirm mask is an output, and execution and the divider records clear confirmed bits.
+     - ``sched.dir_div_notice``, ``sched.random_mix``, ``wake.divider``, model fault ``divider_confirm``
+   * - SR-4
+     - In the vector build, vmv.x.s, vcpop.m, vfirst.m and vfmv.f.s issue on V0 with a scalar result while every integer and FP writeback port is taken.
+     - Medium
+     - V0 shares one integer and one FP writeback port through the reservation vectors, at a latency that no other user of the port has.
+     - Not covered yet: the scheduler's vector build is not built
+   * - SR-5
+     - The flip-flop estimate of 11,800 bits left out the age matrices, undersized the skid buffer and the delay line with its squash indices.
+     - Medium
+     - The budget is restated at about 14,400 bits, and stored vectors keep only the bits that can still be live.
+     - ``make synth-sched``

@@ -1,7 +1,7 @@
 Scheduler replay models
 =======================
 
-The load shadow, cancel, confirm, fill and squash rules of the issue scheduler are checked in two Murphi models before their RTL is written.
+The load shadow, cancel, confirm, fill and squash rules of the issue scheduler are checked in two Murphi models, written from the architecture at the same time as the RTL.
 Each model is a cycle-accurate description of the scheduler at the smallest size at which the rules collide, placed between a nondeterministic dispatch, load pipe, memory and reorder buffer.
 Rumur explores every state the model can reach and checks in each of them that no completed micro-op consumed a cancelled value, that every micro-op completes once, that no confirmed wakeup is wrong or taken back, and that every micro-op can still complete.
 
