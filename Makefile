@@ -482,10 +482,13 @@ build-gls:
 	  > build/logs/build.gls.log 2>&1 || { rm -f build/gls/tb/grt_tb; echo "FAIL   build of gls, see build/logs/build.gls.log"; }
 	@grep -E 'Elapsed \(wall|Maximum resident' build/logs/build.gls.log | sed 's/^[[:space:]]*/       /'
 
-# Deliberate test bugs
+# Deliberate test bugs, one table for each block
+MUTANT_TABLES := dv/mutants/mutants.tsv dv/mutants/sched_mutants.tsv
+
 mutants:
 	@rm -rf build/results/mutants
-	@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) REF_JOBS=$(JOBS) $(ROOT)/scripts/grt_mutant_run.sh dv/mutants/mutants.tsv
+	@for table in $(MUTANT_TABLES); do \
+	  MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) REF_JOBS=$(JOBS) $(ROOT)/scripts/grt_mutant_run.sh $$table; done
 	@$(SUMMARY) mutants $(SUMMARY_END)
 
 # Spike cases

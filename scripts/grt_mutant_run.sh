@@ -4,13 +4,14 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=${1:?usage: grt_mutant_run.sh TABLE [ID]}
+label=$(basename "$table" .tsv)
 jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
 limit=${MUTANT_TIMEOUT:-300}
 [ "$jobs" -ge 1 ] || jobs=1
 export MUTANT_TIMEOUT=$limit
 mkdir -p build/logs build/results/mutants
 
-ref=build/mutants/ref
+ref=build/mutants/$label/ref
 
 # Build the testbenches of the named tests from an unmutated copy and run the tests on it
 reference() {
@@ -19,7 +20,7 @@ reference() {
   mkdir -p "$ref"
   cp -r rtl dv "$ref"/
   make -C "$ref" -f "$root/Makefile" --no-print-directory -j "$jobs" JOBS="${REF_JOBS:-2}" \
-    TEST_TIMEOUT="$limit" KNOWN_ISSUES= MUTANT=1 "${@/#/test-}" > build/logs/mutant.reference.log 2>&1
+    TEST_TIMEOUT="$limit" KNOWN_ISSUES= MUTANT=1 "${@/#/test-}" > build/logs/mutant.$label.reference.log 2>&1
   for test in "$@"; do
     echo "reference $test: $(cat "$ref/build/results/test/$test" 2>/dev/null || echo "no result")"
   done
@@ -57,8 +58,8 @@ run_one() {
   new=$(cut -f6 <<< "$row")
   test=$(cut -f7 <<< "$row")
   note=$(cut -f8 <<< "$row")
-  dir=build/mutants/$id
-  log=build/logs/mutant.$id.log
+  dir=build/mutants/$label/$id
+  log=build/logs/mutant.$label.$id.log
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv "$dir"/
@@ -86,8 +87,8 @@ run_one() {
   fi
 
   # Record and report
-  echo "$verdict" > "build/results/mutants/mutant.$id"
-  printf '%-6s mutant %s %s:%s %s -> %s (%s: %s, %d s)\n' "${verdict%% *}" "$id" "$file" "$line" \
+  echo "$verdict" > "build/results/mutants/mutant.$label.$id"
+  printf '%-6s mutant %s.%s %s:%s %s -> %s (%s: %s, %d s)\n' "${verdict%% *}" "$label" "$id" "$file" "$line" \
     "'$old'" "'$new'" "$test" "${verdict#* }" $((SECONDS - start))
 }
 
@@ -106,15 +107,15 @@ fi
 waived=$(awk -F'\t' '$1 ~ /^[0-9]+$/ && $8 ~ /^waived:/' "$table" | wc -l)
 if [ "$waived" -gt 2 ]; then
   echo "FAIL   $waived waived mutants in $table, at most 2 are allowed"
-  echo "FAIL $waived waived" > build/results/mutants/waivers
+  echo "FAIL $waived waived" > build/results/mutants/waivers.$label
 fi
 
 # Run every row in parallel
 reference $(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $7 }' "$table" | sort -u)
-echo "running $(wc -w <<< "$ids") mutants, $jobs at a time"
+echo "running $(wc -w <<< "$ids") mutants of $table, $jobs at a time"
 xargs -P "$jobs" -I{} "$0" "$table" {} <<< "$ids"
 
 # Summarize
 for id in $ids; do
-  cut -d' ' -f2- "build/results/mutants/mutant.$id" 2>/dev/null || echo "no result"
+  cut -d' ' -f2- "build/results/mutants/mutant.$label.$id" 2>/dev/null || echo "no result"
 done | sed 's/, waived:.*/, waived/' | sort | uniq -c | sed 's/^ */mutants: /'
