@@ -556,7 +556,8 @@ COVERAGE_DATA := build/coverage/data
 COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
-coverage_scalar_CHECKS := $(filter-out tbv.% sched.%,$(TEST_CHECKS))
+# The scheduler joins coverage once its vector build is in
+coverage_scalar_CHECKS := $(filter-out tbv.% sched.% iq.% wake.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
 COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))
