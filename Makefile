@@ -190,11 +190,8 @@ build-iq_%:
 build-formal_sim:
 	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
 
-# The scheduler's bound checkers join the build once their file list exists
-SCHED_FILES = -f rtl/sched/grt_sched.f $(if $(wildcard rtl/sched/grt_sched_checkers.f),-f rtl/sched/grt_sched_checkers.f)
-
 build-sched_tb:
-	@$(call build,sched_tb,grt_sched_tb,$(SCHED_FILES) -f dv/sched/tb.f)
+	@$(call build,sched_tb,grt_sched_tb,$(sched_checkers_FILES) -f dv/sched/tb.f)
 
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \

@@ -102,7 +102,7 @@ class grt_sched_tb_model;
 
     // Writeback slot free and divider free
     op_class = uop.inst.op_class;
-    if (op_class == GRT_CLASS_STORE) return 1'b1;
+    if (op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE}) return 1'b1;
     if (class_variable(op_class)) return !divider_busy(int'(class_divider(op_class)), cycle);
     latency = grt_sched_tb_latency(op_class);
     slot = cycle + latency;
@@ -208,7 +208,7 @@ class grt_sched_tb_model;
     int visible;
     int domain;
     op_class = run.uop.inst.op_class;
-    if (run.writes) begin
+    if (reserves(run.uop) || (class_variable(op_class) && run.writes)) begin
       if (class_variable(op_class)) begin
         slot = run.wb_cycle;
         visible = run.notice_cycle + 1;
@@ -227,6 +227,14 @@ class grt_sched_tb_model;
     if (run.writes) broadcasts[run.broadcast_cycle].push_back(run);
   endfunction
 
+  // Fixed latencies above one reserve their writeback slot, with or without a destination, and loads never do
+  function bit reserves(grt_sched_tb_uop uop);
+    grt_sched_class_e op_class;
+    op_class = uop.inst.op_class;
+    return !class_variable(op_class) && !(op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE}) &&
+           grt_sched_tb_latency(op_class) > 1;
+  endfunction
+
   // A micro-op selected in the cycle of the squash that drops it never shows on the issue output but keeps its
   // writeback reservation, so count the slot of every queue it could have used as reserved.
   function void hidden_select(grt_sched_tb_uop uop, int cycle);
@@ -236,7 +244,7 @@ class grt_sched_tb_model;
     int domain;
     int wb;
     op_class = uop.inst.op_class;
-    if (!uop.dest.valid || class_variable(op_class) || op_class == GRT_CLASS_STORE) return;
+    if (!reserves(uop)) return;
     if (uop.present_cycle + 2 > cycle) return;
     queues = class_queues(op_class);
     slot = cycle + grt_sched_tb_latency(op_class);

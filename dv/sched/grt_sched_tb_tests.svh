@@ -106,6 +106,8 @@ class grt_sched_tb_random_knobs extends grt_sched_tb_test;
     knobs.hole_rate = draw.range(0, 300);
     knobs.retire_idle_rate = draw.range(0, 500);
     knobs.retire_width = draw.range(1, 8);
+    knobs.uops = 2500;
+    knobs.cycles = 400000;
     grt_sched_tb_log::info($sformatf("class weights %p dependent rate %0d miss rate %0d mispredict rate %0d",
                                      knobs.class_weight, knobs.dependent_rate, knobs.miss_rate, knobs.mispredict_rate));
   endfunction
