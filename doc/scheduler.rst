@@ -668,7 +668,7 @@ Checks
 
 ``rtl/sched/checkers/grt_sched_checker.sv`` is bound to ``grt_sched`` and checks the dispatch handshake, that no writeback port takes two results in one cycle, that no wakeup leaves for a dropped micro-op, and that every vector names only slots of loads that are still unresolved.
 ``rtl/sched/checkers/grt_sched_dispatch_checker.sv`` is bound to ``grt_sched_dispatch`` and checks the skid-buffer occupancy, the order and legality of queue writes and the write-port limits.
-The file list ``rtl/sched/grt_sched_checkers.f`` adds both to a build.
+The file list ``rtl/sched/grt_sched_checkers.f`` adds both to a build, together with the bound checkers of ``grt_iq``, ``grt_sched_wake`` and ``grt_sched_load``.
 
 Build
 -----
