@@ -123,8 +123,10 @@ build-mvelim:
 build-busy:
 	@$(call build,busy_tb,grt_busy_tb,-f dv/unit/busy.f)
 
+# The narrow configuration of the harness makes some range checks constant, so their warnings are waived.
 build-formal_sim:
-	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
+	@$(call build,formal_sim,grt_formal_sim,-Wno-UNSIGNED -Wno-CMPCONST -Wno-WIDTHEXPAND -f rtl/grt_scalar.f -f rtl/grt_checkers.f \
+	  -f dv/formal/sim.f)
 
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \

@@ -12,6 +12,20 @@ package grt_pkg;
 `endif
 
   // Group, retirement and port widths
+`ifdef GRT_NARROW
+  // Narrow formal configuration
+  localparam int unsigned DecodeWidth = 3;
+  localparam int unsigned RetireWidth = 2;
+  localparam int unsigned WalkWidth = 2;
+  localparam int unsigned WakeupWidth = 2;
+  localparam int unsigned ResolveWidth = 2;
+  localparam int unsigned MapReadPorts = 6;
+  localparam int unsigned IntPortsPerSlot = 2;
+  localparam int unsigned NumCheckpoints = 3;
+  localparam int unsigned CheckpointsPerGroup = 2;
+  localparam int unsigned ElimQueueDepth = 4;
+  localparam int unsigned NumBanks = 4;
+`else
   localparam int unsigned DecodeWidth = 6;
   localparam int unsigned RetireWidth = 8;
   localparam int unsigned WalkWidth = 8;
@@ -23,6 +37,7 @@ package grt_pkg;
   localparam int unsigned CheckpointsPerGroup = 3;
   localparam int unsigned ElimQueueDepth = 16;
   localparam int unsigned NumBanks = 8;
+`endif
 
   // Domain sizes, small formal configuration
 `ifdef GRT_SMALL

@@ -2,9 +2,18 @@
 
 // Check a property every cycle out of reset
 // Yosys takes an immediate assertion, and simulation runs the same expression as concurrent SVA.
+// A run that proves one group of checks assumes every other check to have held in the cycle
+// before. Each check at a cycle then rests only on checks at earlier cycles, so the groups can be
+// proved in separate runs.
 `ifdef FORMAL
 `define GRT_FORMAL_CHECK(label, expr) \
-  always_comb if (rst_ni) label : assert (expr);
+  if (grt_formal_pkg::proved(`"label`")) begin : label``_proof \
+    always_comb if (rst_ni) label : assert (expr); \
+  end else begin : label``_lemma \
+    logic held_q; \
+    always_ff @(posedge clk_i) held_q <= !rst_ni || (expr); \
+    always_comb if (rst_ni) assume (held_q); \
+  end
 `else
 `define GRT_FORMAL_CHECK(label, expr) \
   label : assert property (@(posedge clk_i) disable iff (!rst_ni) (expr));
@@ -158,16 +167,17 @@ module grt_formal_harness
 `endif
   end
 
-  // Shape a fresh decode group
+  // Shape a decode group
   // Operands are kept to registers 0 to 7 of the integer and FP domains, and a third integer
   // source is moved to the FP domain.
-  always_comb begin
+  function automatic grt_decode_uop_t [DecodeWidth-1:0] shape_group(
+      grt_decode_uop_t [DecodeWidth-1:0] raw);
     logic open;
     open = 1'b1;
     for (int i = 0; i < DecodeWidth; i++) begin
       grt_decode_uop_t uop;
       int unsigned int_sources;
-      uop = choice.decode_uop[i];
+      uop = raw[i];
       open &= (i == 0) || uop.valid;
       uop.valid = open;
       uop.dest.domain = grt_domain_e'({1'b0, uop.dest.domain[0]});
@@ -181,9 +191,11 @@ module grt_formal_harness
       if (int_sources > 2) begin
         uop.src[NumSources-1].domain = GRT_DOMAIN_FP;
       end
-      decode_offer[i] = uop;
+      shape_group[i] = uop;
     end
-  end
+  endfunction
+
+  assign decode_offer = shape_group(choice.decode_uop);
 
   // Offer a group, holding it until it is taken or withdrawn
   assign decode_rename_valid_s1 = decode_hold_q || choice.decode_valid;
@@ -253,9 +265,19 @@ module grt_formal_harness
 
   // Walk squashed entries youngest first
   assign walk_region = rob_count_q - rob_live_q;
-  assign walk_beat = !walking_q ? '0
-      : (grt_formal_index_t'(choice.walk_count) < walk_region)
-          ? grt_formal_index_t'(choice.walk_count) : walk_region;
+  always_comb begin
+    walk_beat = grt_formal_index_t'(choice.walk_count);
+    if (walk_beat > grt_formal_index_t'(WalkWidth)) begin
+      walk_beat = grt_formal_index_t'(WalkWidth);
+    end
+    if (walk_beat > walk_region) begin
+      walk_beat = walk_region;
+    end
+    if (!walking_q) begin
+      walk_beat = '0;
+    end
+  end
+
   assign rob_rename_walk_done_wk = walking_q && (walk_beat == walk_region);
 
   always_comb begin
@@ -720,6 +742,211 @@ module grt_formal_harness
                         !flight_holds[j] || checkpoint_tail[flight[j].checkpoint]
             == queue_head + (QueueBits + 1)'(elim_before[d][j+1]))
     end
+
+    // Committed sharer counts follow the committed map
+    grt_formal_refs_t [NumTags-1:0] committed_refs;
+
+    always_comb begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        committed_refs[t] = '0;
+        for (int unsigned r = FirstIndex; r < ArchRegs; r++) begin
+          committed_refs[t] += grt_formal_refs_t'(committed_q[d][r] == grt_tag_t'(t));
+        end
+      end
+    end
+
+    for (genvar t = 0; t < NumTags; t++) begin : g_count
+      `GRT_FORMAL_CHECK(l_shared_count, grt_formal_refs_t'(shared_count[t])
+          == ((committed_refs[t] == '0) ? '0 : committed_refs[t] - 1'b1))
+      `GRT_FORMAL_CHECK(l_sharer_limit, sharers[t] <= grt_formal_refs_t'(SharerLimit))
+    end
+
+    `GRT_FORMAL_CHECK(l_queue_length,
+                      (queue_tail - queue_head) <= (QueueBits + 1)'(ElimQueueDepth))
+
+    // Each freed tag is pushed once
+    for (genvar k = 0; k < RetireWidth; k++) begin : g_push
+      for (genvar later = k + 1; later < RetireWidth; later++) begin : g_later
+        `GRT_FORMAL_CHECK(l_pushed_once, !(release_mask[k] && release_mask[later])
+            || u_grt_rename.u_grt_retire.release_tag_r2[k]
+            != u_grt_rename.u_grt_retire.release_tag_r2[later])
+      end
+    end
+
+    // Old tags and shared roots of the micro-ops in flight
+    // An eliminated move shares a tag that another register names before it.
+    for (genvar j = 0; j < FlightDepth; j++) begin : g_root
+      logic writes;
+      logic [ArchRegs-1:0] names;
+
+      assign writes = flight_valid[j] && flight[j].dest.valid
+          && flight[j].dest.domain == grt_domain_e'(d);
+
+      always_comb begin
+        names = '0;
+        for (int unsigned r = FirstIndex; r < ArchRegs; r++) begin
+          names[r] = after_map[d][j][r] == flight[j].dest.tag
+              && flight[j].dest.index[IndexBits-1:0] != IndexBits'(r);
+        end
+      end
+
+      `GRT_FORMAL_CHECK(l_old_tag, !writes
+          || flight[j].dest.old_tag == after_map[d][j][flight[j].dest.index[IndexBits-1:0]])
+      `GRT_FORMAL_CHECK(l_shared_root, !(writes && flight[j].eliminated) || names != '0)
+    end
+
+    // Group in S2 against the speculative map
+    grt_steer_slot_t [DecodeWidth-1:0] stage2_slot;
+    grt_lookup_t [MapReadPorts-1:0] stage2_lookup;
+    logic [DecodeWidth-1:0] stage2_writes;
+    logic [DecodeWidth-1:0] stage2_candidate;
+    grt_tag_t [DecodeWidth:0][ArchRegs-1:0] stage2_map;
+
+    assign stage2_slot   = u_grt_rename.rename_group_s2_q.slot;
+    assign stage2_lookup = u_grt_rename.rename_group_s2_q.lookup[d];
+
+    // Apply the S2 slots in order to the speculative map
+    always_comb begin
+      for (int unsigned i = 0; i < DecodeWidth; i++) begin
+        stage2_writes[i] = u_grt_rename.rename_valid_s2_q && stage2_slot[i].valid
+            && stage2_slot[i].dest_valid && stage2_slot[i].dest_domain == grt_domain_e'(d);
+        stage2_candidate[i] = u_grt_rename.rename_valid_s2_q && stage2_slot[i].valid
+            && stage2_slot[i].move && stage2_slot[i].dest_domain == grt_domain_e'(d);
+      end
+    end
+
+    always_comb begin
+      grt_tag_t [ArchRegs-1:0] map;
+      map = unit_speculative[d];
+      for (int unsigned i = 0; i < DecodeWidth; i++) begin
+        stage2_map[i] = map;
+        if (stage2_writes[i]) begin
+          map[stage2_slot[i].dest_index[IndexBits-1:0]] = u_grt_rename.rename_tag_s2[d][i];
+        end
+      end
+      stage2_map[DecodeWidth] = map;
+    end
+
+    for (genvar i = 0; i < DecodeWidth; i++) begin : g_stage2
+      logic later_same;
+      logic earlier_same;
+      grt_slot_t earlier_slot;
+      logic root_valid;
+      logic direct;
+      logic producer_ok;
+      logic chained;
+      logic [DecodeWidth-1:0] rewritten;
+      grt_lookup_t root;
+      grt_port_t root_port;
+
+      always_comb begin
+        later_same = 1'b0;
+        for (int unsigned j = i + 1; j < DecodeWidth; j++) begin
+          later_same |= stage2_writes[j]
+              && stage2_slot[j].dest_index == stage2_slot[i].dest_index;
+        end
+      end
+
+      // Find the youngest earlier slot with the same destination
+      always_comb begin
+        earlier_same = 1'b0;
+        earlier_slot = '0;
+        for (int unsigned j = 0; j < i; j++) begin
+          if (stage2_writes[j] && stage2_slot[j].dest_index == stage2_slot[i].dest_index) begin
+            earlier_same = 1'b1;
+            earlier_slot = grt_slot_t'(j);
+          end
+        end
+      end
+
+      `GRT_FORMAL_CHECK(l_stage2_dest, !stage2_writes[i] || (stage2_slot[i].dest_index < ArchRegs
+          && (d != GRT_DOMAIN_INT || stage2_slot[i].dest_index != '0)
+          && (!stage2_slot[i].dest_bypass.group_hit
+              || stage2_slot[i].dest_bypass.group_slot < grt_slot_t'(DecodeWidth))
+          && (!stage2_slot[i].dest_bypass.departed_hit
+              || stage2_slot[i].dest_bypass.departed_slot < grt_slot_t'(DecodeWidth))))
+      `GRT_FORMAL_CHECK(l_stage2_old_tag, !stage2_writes[i] || u_grt_rename.map_rename_old_tag_s2[d][i]
+          == stage2_map[i][stage2_slot[i].dest_index[IndexBits-1:0]])
+      `GRT_FORMAL_CHECK(l_stage2_map_write, !stage2_writes[i]
+          || stage2_slot[i].map_write == !later_same)
+      `GRT_FORMAL_CHECK(l_stage2_dest_bypass, !stage2_writes[i]
+          || (stage2_slot[i].dest_bypass.group_hit == earlier_same
+              && (!earlier_same || stage2_slot[i].dest_bypass.group_slot == earlier_slot)))
+
+      // Find the root lookup of a move candidate, and an earlier candidate on the same root
+      // A later candidate on the same root can only be eliminated along with the earlier one, so
+      // its root stays named by that candidate's destination when the root register is rewritten.
+      assign root_port = stage2_slot[i].root_port;
+
+      always_comb begin
+        root = '0;
+        root_valid = 1'b0;
+        for (int unsigned p = 0; p < MapReadPorts; p++) begin
+          if (root_port == grt_port_t'(p)) begin
+            root = stage2_lookup[p];
+            root_valid = stage2_lookup[p].valid;
+          end
+        end
+      end
+
+      always_comb begin
+        producer_ok = 1'b0;
+        for (int unsigned s = 0; s < DecodeWidth; s++) begin
+          producer_ok |= s < i && root.bypass.group_slot == grt_slot_t'(s) && !stage2_slot[s].move;
+        end
+      end
+
+      always_comb begin
+        direct = root.index != stage2_slot[i].dest_index;
+        for (int unsigned q = 0; q < i; q++) begin
+          if (!root.bypass.group_hit || root.bypass.group_slot < grt_slot_t'(q)) begin
+            direct &= !(stage2_writes[q] && stage2_slot[q].dest_index == root.index);
+          end
+        end
+      end
+
+      always_comb begin
+        chained = 1'b0;
+        for (int unsigned earlier = 0; earlier < DecodeWidth; earlier++) begin
+          rewritten[earlier] = 1'b0;
+          for (int unsigned q = 0; q < DecodeWidth; q++) begin
+            rewritten[earlier] |= earlier < q && q < i && stage2_writes[q]
+                && stage2_slot[q].dest_index == stage2_slot[earlier].dest_index;
+          end
+          chained |= earlier < i && stage2_candidate[earlier]
+              && stage2_slot[earlier].root_port == root_port && !rewritten[earlier];
+        end
+      end
+
+      `GRT_FORMAL_CHECK(l_root_lookup, !stage2_candidate[i]
+          || (root_valid && (!root.bypass.group_hit || producer_ok)))
+      `GRT_FORMAL_CHECK(l_root_value, !stage2_candidate[i] || chained || direct)
+    end
+
+    // Lookups of S2 against the group and the speculative map
+    for (genvar p = 0; p < MapReadPorts; p++) begin : g_lookup
+      logic live;
+      logic producer_ok;
+
+      assign live = u_grt_rename.rename_valid_s2_q && stage2_lookup[p].valid;
+
+      always_comb begin
+        producer_ok = 1'b0;
+        for (int unsigned s = 0; s < DecodeWidth; s++) begin
+          producer_ok |= stage2_lookup[p].bypass.group_slot == grt_slot_t'(s) && stage2_writes[s]
+              && stage2_slot[s].dest_index == stage2_lookup[p].index;
+        end
+      end
+
+      `GRT_FORMAL_CHECK(l_lookup_index, !live || (stage2_lookup[p].index < ArchRegs
+          && (d != GRT_DOMAIN_INT || stage2_lookup[p].index != '0)
+          && (!stage2_lookup[p].bypass.departed_hit
+              || stage2_lookup[p].bypass.departed_slot < grt_slot_t'(DecodeWidth))))
+      `GRT_FORMAL_CHECK(l_lookup_group, !(live && stage2_lookup[p].bypass.group_hit) || producer_ok)
+      `GRT_FORMAL_CHECK(l_lookup_held, !(live && !stage2_lookup[p].bypass.group_hit)
+          || u_grt_rename.map_rename_src_tag_s2[d][p]
+          == stage2_map[0][stage2_lookup[p].index[IndexBits-1:0]])
+    end
 `endif
 
 `ifdef GRT_FORMAL_TAG_STATE
@@ -820,6 +1047,16 @@ module grt_formal_harness
                     u_grt_rename.recover_steer_free_s1 == grt_checkpoint_count_t'($countones
                     (~u_grt_rename.u_grt_recover.checkpoint_valid_q)))
 
+  // A checkpoint held by a branch is never carried by a younger micro-op
+  for (genvar j = 0; j < FlightDepth; j++) begin : g_checkpoint
+    `GRT_FORMAL_CHECK(l_checkpoint_range, !(flight_valid[j] && flight[j].checkpoint_valid)
+        || flight[j].checkpoint < grt_checkpoint_t'(NumCheckpoints))
+    for (genvar later = j + 1; later < FlightDepth; later++) begin : g_later
+      `GRT_FORMAL_CHECK(l_checkpoint_younger, !(flight_holds[j] && flight_valid[later]
+          && flight[later].checkpoint_valid) || flight[later].checkpoint != flight[j].checkpoint)
+    end
+  end
+
   for (genvar j = 0; j < FlightDepth; j++) begin : g_age
     for (genvar later = j + 1; later < FlightDepth; later++) begin : g_later
       `GRT_FORMAL_CHECK(l_age,
@@ -827,6 +1064,79 @@ module grt_formal_harness
             || u_grt_rename.u_grt_recover.older[flight[later].checkpoint][flight[j].checkpoint])
     end
   end
+
+  // Buffer bounds and entries
+  `GRT_FORMAL_CHECK(l_rob_count, rob_live_q <= rob_count_q
+      && rob_count_q <= grt_formal_index_t'(RobDepth))
+  `GRT_FORMAL_CHECK(l_rob_room, 5'(rob_count_q) + 5'(presented_count) <= 5'(RobDepth))
+  `GRT_FORMAL_CHECK(l_squashed, walking_q || flush_r1_q || flush_r2_q || rob_live_q == rob_count_q)
+  `GRT_FORMAL_CHECK(l_flushing, !(flush_r1_q || flush_r2_q)
+      || (rob_live_q == '0 && !walking_q && !(flush_r1_q && flush_r2_q)))
+  `GRT_FORMAL_CHECK(l_flush_retired, !flush_r2_q || retired_valid_r1_q == '0)
+
+  for (genvar e = 0; e < RobDepth; e++) begin : g_rob
+    `GRT_FORMAL_CHECK(l_rob_empty, grt_formal_index_t'(e) < rob_count_q || rob_q[e] == '0)
+    `GRT_FORMAL_CHECK(l_rob_entry, grt_formal_index_t'(e) >= rob_count_q
+        || (rob_q[e].entry.valid && (!rob_q[e].entry.checkpoint_valid || rob_q[e].branch)
+            && (!rob_q[e].resolved || rob_q[e].branch)))
+  end
+
+  // Destinations in flight name a renamed register
+  for (genvar j = 0; j < FlightDepth; j++) begin : g_flight_dest
+    `GRT_FORMAL_CHECK(l_flight_dest, !(flight_valid[j] && flight[j].dest.valid)
+        || (flight[j].dest.domain inside {GRT_DOMAIN_INT, GRT_DOMAIN_FP}
+            && flight[j].dest.index < ArchRegs
+            && (flight[j].dest.domain != GRT_DOMAIN_INT || flight[j].dest.index != '0)))
+    `GRT_FORMAL_CHECK(l_flight_elim, !(flight_valid[j] && flight[j].eliminated)
+        || flight[j].dest.valid)
+  end
+
+  // S2 and S3 match the shadows of the harness
+  for (genvar i = 0; i < DecodeWidth; i++) begin : g_shadow
+    grt_steer_slot_t slot;
+    assign slot = u_grt_rename.rename_group_s2_q.slot[i];
+
+    `GRT_FORMAL_CHECK(l_stage2_slot,
+                      stage2_slots_q[i] == (u_grt_rename.rename_valid_s2_q && slot.valid))
+    `GRT_FORMAL_CHECK(l_stage2_branch, stage2_branch_q[i] == (stage2_slots_q[i] && slot.checkpoint))
+    `GRT_FORMAL_CHECK(l_stage2_domain, !stage2_slots_q[i]
+        || slot.dest_domain inside {GRT_DOMAIN_INT, GRT_DOMAIN_FP})
+    `GRT_FORMAL_CHECK(l_stage2_move, !(stage2_slots_q[i] && slot.move) || slot.dest_valid)
+    `GRT_FORMAL_CHECK(l_stage3_branch, !(rename_dispatch_uop_s3[i].valid
+        && rename_dispatch_uop_s3[i].checkpoint_valid) || stage3_branch_q[i])
+  end
+
+  // A held decode group keeps its shape
+  `GRT_FORMAL_CHECK(l_decode_held, !decode_hold_q || shape_group(decode_held_q) == decode_held_q)
+
+  // Slots taken from a split group are a prefix of the held group, short of all of it
+  logic [DecodeWidth-1:0] held_valid;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DecodeWidth; i++) begin
+      held_valid[i] = decode_held_q[i].valid;
+    end
+  end
+
+  `GRT_FORMAL_CHECK(l_taken, u_grt_rename.rename_taken_s1_q == '0 || (decode_hold_q
+      && (u_grt_rename.rename_taken_s1_q & ~held_valid) == '0
+      && u_grt_rename.rename_taken_s1_q != held_valid
+      && ((u_grt_rename.rename_taken_s1_q + 1'b1) & u_grt_rename.rename_taken_s1_q) == '0))
+
+  // S2 holds one run of slots
+  for (genvar i = 1; i + 1 < DecodeWidth; i++) begin : g_run
+    `GRT_FORMAL_CHECK(l_stage2_run, stage2_slots_q[i] || stage2_slots_q[i-1:0] == '0
+        || stage2_slots_q[DecodeWidth-1:i+1] == '0)
+  end
+
+  // S2 is empty while a recovery holds decode, and the free lists reload only then
+  `GRT_FORMAL_CHECK(l_stage2_quiet, !u_grt_rename.rename_valid_s2_q
+      || !(walking_q || flush_r1_q || flush_r2_q))
+  `GRT_FORMAL_CHECK(l_stage3_quiet, !u_grt_rename.rename_valid_s3_q
+      || !(walking_q || flush_r1_q || flush_r2_q))
+  `GRT_FORMAL_CHECK(l_reload, !u_grt_rename.rename_valid_s2_q
+      || !(u_grt_rename.g_domain[GRT_DOMAIN_INT].u_grt_free.reload_q
+           || u_grt_rename.g_domain[GRT_DOMAIN_FP].u_grt_free.reload_q))
 
   // Recovery sequencing matches the harness
   `GRT_FORMAL_CHECK(l_walking, u_grt_rename.u_grt_recover.walking_q == walking_q)

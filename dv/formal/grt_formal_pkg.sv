@@ -4,13 +4,53 @@ package grt_formal_pkg;
   import grt_pkg::*;
 
   // Reorder buffer of the harness
-  // Nine entries are the fewest that can hold eight checkpointed branches and a branch renamed
-  // without a checkpoint, which is what a walk needs.
-  localparam int unsigned RobDepth = 9;
+  // A walk after a full window needs a branch renamed without a checkpoint behind one branch per
+  // checkpoint. The narrow configuration adds one entry so that the FP free list can run dry.
+`ifdef GRT_NARROW
+  localparam int unsigned RobDepth = NumCheckpoints + 2;
+`else
+  localparam int unsigned RobDepth = NumCheckpoints + 1;
+`endif
   localparam int unsigned RobIndexBits = $clog2(RobDepth + 1);
   localparam int unsigned NumTags = 1 << TagBits;
   localparam int unsigned RefBits = 6;
   localparam int unsigned BeatBits = $clog2(WalkWidth + 1);
+  // A tag holds at most three references beyond its first, as the sharer counts allow
+  localparam int unsigned SharerLimit = 3;
+
+  // Group of checks that a proof run asserts, zero for all
+`ifdef GRT_FORMAL_GROUP
+  localparam int unsigned ProvedGroup = `GRT_FORMAL_GROUP;
+`else
+  localparam int unsigned ProvedGroup = 0;
+`endif
+
+  // Name the group of each check
+  function automatic int unsigned check_group(string label);
+    case (label)
+      "l_held", "l_free_checkpoints", "l_age", "l_checkpoint_range", "l_checkpoint_younger":
+      return 2;
+      "l_speculative", "l_old_tag", "l_checkpoint_map", "a_committed_map", "a_recovered_map":
+      return 3;
+      "l_stage2_dest", "l_stage2_old_tag", "l_stage2_map_write", "l_stage2_dest_bypass",
+          "l_lookup_index", "l_lookup_group",
+          "l_lookup_held", "l_root_lookup", "l_root_value":
+      return 4;
+      "l_head", "l_count", "l_window", "l_allocated", "l_checkpoint_head", "l_pushed",
+          "l_pushed_once", "a_alloc_not_live":
+      return 5;
+      "a_tag_state", "a_speculative_mapped":
+      return 6;
+      "l_queue", "l_queued", "l_queue_length", "l_checkpoint_tail", "l_shared_count",
+          "l_sharer_limit", "a_tag_sharers", "l_shared_root":
+      return 7;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic logic proved(string label);
+    return ProvedGroup == 0 || check_group(label) == ProvedGroup;
+  endfunction
 
   typedef logic [RobIndexBits-1:0] grt_formal_index_t;
   typedef logic [RefBits-1:0] grt_formal_refs_t;

@@ -1,4 +1,5 @@
 +define+GRT_SMALL
++define+GRT_NARROW
 +define+GRT_FORMAL_LEMMAS
 +define+GRT_FORMAL_TAG_STATE
 +define+GRT_FORMAL_TAG_ALLOC
