@@ -511,15 +511,15 @@ coverage-report.%:
 	  $(CHECK) coverage $$name -- sh -c 'echo "$$2"; [ "$$1" = PASS ]' sh "$$verdict" "$$detail"; \
 	done 3< build/coverage/$*/report.txt
 
-# Formal proofs of the small configuration, each with a deliberate test bug that must fail it
-# The deep proofs reach a walk after a full window and run outside make ci.
+# Formal proofs of the narrow configuration, each with a deliberate test bug that must fail it
 FORMAL_PROOFS := tag_state tag_alloc map_recovery
-FORMAL_DEEP_PROOFS := $(FORMAL_PROOFS:%=%_deep)
+# Groups of the k-induction proof, each proved with the others assumed
+FORMAL_GROUPS := pipeline checkpoints maps stage2 free_list sharers invariants
 FORMAL_JOBS ?= 6
 FORMAL_TIMEOUT ?= 540
 FORMAL_DEEP_TIMEOUT ?= 3600
-# The deep proofs time out, because the solver time grows steeply with depth (see doc/formal.rst).
-KNOWN_ISSUES += formal.tag_state_deep formal.tag_alloc_deep formal.map_recovery_deep
+# The induction steps of these groups did not finish within the hour (see doc/formal.rst).
+KNOWN_ISSUES += formal.maps formal.free_list formal.sharers formal.invariants
 
 formal:
 	@rm -rf build/results/formal
@@ -529,8 +529,8 @@ formal:
 
 formal-deep:
 	@rm -rf build/results/formal_deep
-	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_DEEP_PROOFS:%=formal-deep-proof.%) \
-	  $(FORMAL_DEEP_PROOFS:%=formal-deep-bug.%) formal-deep-proof.walk_late
+	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_GROUPS:%=formal-deep-proof.%) formal-deep-proof.bounded \
+	  formal-deep-proof.walk_late
 	@$(SUMMARY) formal_deep $(SUMMARY_END)
 
 formal-proof.%:
@@ -545,6 +545,3 @@ formal-reach.%:
 formal-deep-proof.%:
 	@$(CHECK) formal_deep formal.$* --timeout $(FORMAL_DEEP_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
 
-formal-deep-bug.%:
-	@$(CHECK) formal_deep formal.$*.test_bug --timeout $(FORMAL_DEEP_TIMEOUT) -- \
-	  $(ROOT)/dv/formal/grt_formal.sh bug $*

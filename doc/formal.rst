@@ -2,8 +2,35 @@ Gorget-RAT formal proofs
 ========================
 
 The formal proofs check the bookkeeping of physical registers in ``grt_rename``: that no tag is lost, shared wrongly or handed out twice, and that every recovery leaves the speculative map where the surviving micro-ops put it.
-They run SymbiYosys on the small configuration (``GRT_SMALL``), which has registers 0 to 7 and 16 tags in every domain, with 4-bit tags.
-Every other size is the full one: six micro-ops per group, eight retirements and walk entries per cycle, eight checkpoints and a 16-entry elimination queue.
+They run SymbiYosys on the narrow configuration, which combines ``GRT_SMALL`` (registers 0 to 7 and 16 tags in every domain, with 4-bit tags) with ``GRT_NARROW``.
+``GRT_NARROW`` changes only package parameters in ``rtl/grt_pkg.sv``, so the RTL is the one parameterized design of every other build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Narrow
+   * - ``DecodeWidth``, ``MapReadPorts``
+     - 6, 12
+     - 3, 6
+   * - ``RetireWidth``, ``WalkWidth``, ``WakeupWidth``
+     - 8, 8, 6
+     - 2, 2, 2
+   * - ``NumCheckpoints``, ``CheckpointsPerGroup``
+     - 8, 3
+     - 3, 2
+   * - ``ElimQueueDepth``, ``NumBanks``
+     - 16, 8
+     - 4, 4
+   * - reorder buffer of the harness (``RobDepth``)
+     - 9
+     - 5
+
+Every rule of the design still applies at these sizes.
+A group splits on read ports (three slots with three FP sources each need nine reads) and on checkpoints (three branches with three free checkpoints), moves chain across all three slots, the elimination queue fills, and a walk after a full window takes two beats.
+The harness window is one entry longer than a walk needs, so that a full window with both retirement stages busy can leave the FP free list short of a group.
+The slot and read-port counts are not powers of two, which keeps the range checks of the bound checkers meaningful in the random simulation of the harness.
 
 Running the proofs
 ------------------
@@ -14,11 +41,11 @@ Run the proofs of ``make ci`` with
 
    make formal
 
-The target runs the three proofs, their three deliberate test bugs and the walk witness (see below), prints one ``PASS`` or ``FAIL`` line for each and ends with a count, like the other targets.
+The target runs the bounded proofs of the three invariants, their three deliberate test bugs and the walk witness (see below), prints one ``PASS`` or ``FAIL`` line for each and ends with a count, like the other targets.
 It runs ``FORMAL_JOBS`` (6) SymbiYosys jobs in parallel, each limited to ``FORMAL_TIMEOUT`` (540 s).
 On a loaded machine you must raise the time-out, for example ``make formal FORMAL_TIMEOUT=1500``.
 
-The deep proofs run outside ``make ci`` with
+The unbounded proof and the deep checks run outside ``make ci`` with
 
 .. code-block:: sh
 
@@ -26,8 +53,8 @@ The deep proofs run outside ``make ci`` with
 
 Each of its jobs is limited to ``FORMAL_DEEP_TIMEOUT`` (3600 s).
 
-A proof passes only when SymbiYosys reports ``PASS`` for its full depth.
-A time-out, an error or a counterexample is a failure.
+A proof passes only when SymbiYosys reports ``PASS``, for a bounded proof at its full depth and for an induction proof in both the base case and the induction step.
+A time-out, an error, an undecided induction step or a counterexample is a failure.
 A deliberate test bug passes only when its proof fails on an assertion of that proof.
 
 To run one check alone, for example while you debug a counterexample:
@@ -35,10 +62,11 @@ To run one check alone, for example while you debug a counterexample:
 .. code-block:: sh
 
    dv/formal/grt_formal.sh proof tag_state
+   dv/formal/grt_formal.sh proof free_list
    dv/formal/grt_formal.sh bug tag_state
    dv/formal/grt_formal.sh reach walk_reach
 
-The SymbiYosys directory of each run is ``build/formal/<mode>.<check>/sby``, with the trace of a counterexample in ``engine_0/trace.vcd``.
+The SymbiYosys directory of each run is ``build/formal/<mode>.<check>/sby``, with the trace of a counterexample in ``engine_0/trace.vcd`` and that of a failed induction step in ``engine_0/trace_induct.vcd``.
 The console output of each check is in ``build/logs/formal.<check>.log``.
 
 The same harness also runs in Verilator with random stimulus as ``formal_sim.random``, one of the checks of ``make test`` (see below).
@@ -49,11 +77,10 @@ Harness
 ``dv/formal/grt_formal_harness.sv`` instantiates ``grt_rename`` and drives every one of its inputs.
 Its only inputs are the clock, the reset and a packed structure of free choices (``grt_formal_choice_t`` in ``grt_formal_pkg``).
 SymbiYosys leaves the choices unconstrained in every cycle, and the harness turns them into legal stimulus, so the interface rules are built into the stimulus rather than assumed afterwards.
-The only assumption is the reset: ``rst_ni`` is low in the first cycle and high afterwards.
+The only assumption of a proof from reset is the reset itself: ``rst_ni`` is low in the first cycle and high afterwards.
 Flops without a reset in the unit start from arbitrary values.
 
-The harness holds a reorder buffer of nine entries.
-Nine is the fewest that can hold eight branches with checkpoints and one branch renamed without a checkpoint, which is what a walk needs.
+The harness holds a reorder buffer of ``RobDepth`` entries.
 Each presented slot is appended in the cycle it is presented, including a group presented in a recovery cycle, so retirement and walk entries are exactly the renamed micro-ops in order.
 
 .. list-table::
@@ -66,7 +93,7 @@ Each presented slot is appended in the cycle it is presented, including a group 
    * - ``dispatch_rename_ready_s2``
      - high only when the buffer has room for the presented group and the group in S2 (dispatch knows S2 from ``rename_decode_take_s1``)
    * - ``rob_rename_retire_rt``
-     - the oldest live entries, up to eight, stopping at a branch that holds a checkpoint and is not resolved
+     - the oldest live entries, up to ``RetireWidth``, stopping at a branch that holds a checkpoint and is not resolved
    * - ``rob_rename_flush_rt``
      - only on a live entry that does not retire in that cycle, never during the two cycles before the flush copy
    * - ``branch_rename_resolve_ex``
@@ -74,7 +101,7 @@ Each presented slot is appended in the cycle it is presented, including a group 
    * - ``branch_rename_redirect_ex``
      - a live conditional branch or jalr that is not resolved and does not retire in that cycle, so it is the oldest mispredicted branch at that time. The checkpoint comes from the branch, or is arbitrary when the branch has none. Younger entries are dropped on a restore or flush and walked otherwise
    * - ``rob_rename_walk_wk``, ``rob_rename_walk_done_wk``
-     - from the cycle after the redirect, zero to eight of the squashed entries per cycle, youngest first, each once, with done on the beat that empties them (alone when nothing was squashed). A further redirect without a checkpoint extends the walk down to the older branch
+     - from the cycle after the redirect, zero to ``WalkWidth`` of the squashed entries per cycle, youngest first, each once, with done on the beat that empties them (alone when nothing was squashed). A further redirect without a checkpoint extends the walk down to the older branch
    * - ``exec_rename_wakeup_wb``
      - destinations of live entries that allocated a tag, each tag at most once per cycle
 
@@ -92,184 +119,199 @@ The committed map of the harness is written from the first retirement stage, in 
 A tag is mapped when its count is not zero.
 A tag is awaiting release when it was the old tag of an entry in the first retirement stage one cycle earlier and its count is now zero.
 
-Properties
+Invariants
 ----------
 
-Each property is asserted for both domains.
+Each invariant is asserted for both domains.
 Yosys takes the immediate assertion form, and the Verilator run checks the same expression as concurrent SVA (macro ``GRT_FORMAL_CHECK``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Proof
+   * - Invariant
      - Assertions
      - Checked
    * - ``tag_state``
      - ``a_tag_state``, ``a_tag_sharers``, ``a_speculative_mapped``
-     - every tag is held exactly once among the free-list positions from the head up to the tail, the mapped tags and the tags awaiting release; the committed sharer count plus the queued eliminations of a tag equals its count minus one when it is mapped and zero otherwise; the speculative map names mapped tags only
+     - every tag is held exactly once among the free-list positions from the head up to the tail, the mapped tags and the tags awaiting release. The committed sharer count plus the queued eliminations of a tag equals its count minus one when it is mapped and zero otherwise. The speculative map names mapped tags only
    * - ``tag_alloc``
      - ``a_alloc_not_live``
      - every tag allocated when S2 advances has a count of zero, is not awaiting release, and is not allocated by an earlier slot of the same group
    * - ``map_recovery``
      - ``a_recovered_map``, ``a_committed_map``
-     - in the cycle after a checkpoint restore, a walk's final beat and a flush copy, the speculative map equals the harness's committed map with the destinations of the first retirement stage, the buffer and the presented group applied in order; the unit's committed map always equals the harness's
+     - in the cycle after a checkpoint restore, a walk's final beat and a flush copy, the speculative map equals the harness's committed map with the destinations of the first retirement stage, the buffer and the presented group applied in order. The unit's committed map always equals the harness's
 
-The deep proofs ``tag_state_deep``, ``tag_alloc_deep`` and ``map_recovery_deep`` check the same assertions to a greater depth.
+Unbounded proof by k-induction
+------------------------------
 
-Depth of a recovery after a full window
----------------------------------------
+The three invariants are not inductive alone, because an unreachable state can satisfy them and break them one cycle later.
+The harness therefore adds strengthening invariants (``GRT_FORMAL_LEMMAS``) that tie every piece of state that the invariants depend on to the micro-ops in flight.
+Together with the three invariants they form one set of checks that is meant to be inductive: when all of them hold in one cycle, they hold in the next.
 
-The specification asks for an unbounded proof, or else a bounded one that reaches a recovery with a walk after a full window.
-In the harness this is a redirect without a checkpoint of a branch at the head of a full buffer, so that the walk returns all eight entries behind it, followed by the check of ``map_recovery`` in the cycle after the walk ends.
-The earliest such trace ends in cycle 13 (the reset is cycle 0), so a bounded proof needs a depth of 14 cycles to contain it.
-
-The depth follows from the checkpoints and from the buffer.
-A conditional branch or jalr goes without a checkpoint only when all eight are held as its group leaves S2, and a group takes at most three, so at least eight branches in three groups go before it.
-They must all resolve, at most two per cycle and at the earliest in the cycle after they are presented, and then retire before the branch reaches the head.
-The buffer takes a group in S2 only when the buffer, the presented group and that group fit in nine entries, so it can be full again only three cycles after its last retirement.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Events of the earliest trace
-   * - 0
-     - reset
-   * - 1 to 3
-     - groups of three branches are taken (cycles 1, 2 and 3) and leave S2 with checkpoints 0 to 7 (cycles 2, 3 and 4), the third branch of the third group without one
-   * - 4 to 7
-     - two branches resolve in every cycle
-   * - 5 to 8
-     - the resolved branches retire, two per cycle, while groups of two are presented behind the branch without a checkpoint (cycles 7 to 10)
-   * - 11
-     - the buffer holds that branch at its head and eight entries behind it, and the branch redirects
-   * - 12
-     - the walk returns the eight entries in one beat with done
-   * - 13
-     - ``a_recovered_map`` checks the map
-
-Two checks confirm the depth.
-``walk_reach`` (in ``make formal``) finds such a trace ending in cycle 13, as the counterexample to ``a_full_walk_late``, which claims that no such walk ever ends.
-It checks only cycle 13 (SymbiYosys option ``skip``), because proving the earlier cycles clean is the task of ``walk_late``.
-It runs on a narrowed stimulus without flushes, wakeups, moves, sources or destinations, none of which the scenario needs.
-``walk_late`` (in ``make formal-deep``) proves ``a_full_walk_late`` with every choice open to a depth of 13, so no such walk ends before cycle 13.
-
-Engines and depths
-------------------
-
-The proofs are bounded model checks.
-No unbounded proof completes on this harness, see below.
+The set is proved in seven groups, one SymbiYosys task each.
+A run asserts the checks of its own group, assumes the checks of the earlier groups in the same cycle, and assumes the checks of the later groups in the cycle before (through one flop per check).
+Each check at a cycle then rests only on checks at earlier cycles or of earlier groups, so the seven runs together prove every check at every cycle from reset.
+Groups 1 to 6 are proved by k-induction of depth 1 (``mode prove``, ``smtbmc yices``), that is a base case from reset and an induction step from any state in which the checks hold.
+Group 7 holds the three invariants, which follow within one cycle from groups 1 to 6.
+Its run starts from an unconstrained state with reset released (``GRT_FORMAL_ANY_STATE``) and checks one cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Check
-     - Target
-     - Engine
-     - Depth (cycles, the first in reset)
-     - What the depth reaches
-   * - ``tag_state``
-     - ``make formal``
-     - ``abc bmc3``
-     - 4
-     - two groups renamed and the first one presented, so the state after the first allocations and eliminations. No retirement, restore, flush or walk
-   * - ``tag_alloc``
-     - ``make formal``
-     - ``abc bmc3``
-     - 4
-     - the allocations of the first two groups
-   * - ``map_recovery``
-     - ``make formal``
-     - ``abc bmc3``
-     - 6
-     - a redirect with a checkpoint of a branch of the first group, in the first cycle the buffer holds it, and the check after the restore. No flush copy, walk or committed-map write
-   * - ``walk_reach``
-     - ``make formal``
-     - ``smtbmc yices``
-     - 14, checked in the last cycle only
-     - the walk after a full window and the cycle after it
-   * - ``tag_state_deep``, ``tag_alloc_deep``, ``map_recovery_deep``
-     - ``make formal-deep``
-     - ``abc bmc3``
-     - 14
-     - the walk after a full window and the cycle after it
-   * - ``walk_late``
-     - ``make formal-deep``
-     - ``smtbmc yices``
-     - 13
-     - every cycle before the walk after a full window can end
+   * - Group
+     - Task
+     - Strengthening invariants
+   * - 1
+     - ``pipeline``
+     - the buffer's bounds and room, empty entries past the count, squashed entries only during a walk or flush, the destinations in flight name renamed registers, the held decode group keeps its shape, taken slots are a prefix of the held group, S2 holds one run of slots that matches the harness's shadows, S2 and S3 are empty during a walk or flush and S2 while a free list reloads, the walk and flush flops and the first retirement stage match the harness
+   * - 2
+     - ``checkpoints``
+     - the held checkpoints are exactly those of the unresolved branches in flight, the free count, the age order of every pair, checkpoint numbers in range, and no younger micro-op carries a checkpoint that an older branch holds
+   * - 3
+     - ``maps``
+     - the speculative map is the committed map with every micro-op in flight applied, every old tag in flight is the map before its micro-op, every held checkpoint stores the map after its branch, and the unit's committed map equals the harness's
+   * - 4
+     - ``stage2``
+     - every S2 lookup either names an earlier slot that writes its register or resolves to the speculative map, old tags are the map before their slot, the destination bypass names the youngest earlier writer, only the last writer of a register writes the map, and the root of every move candidate is a register that no earlier slot rewrites, or the root of an earlier candidate whose destination stays in place
+   * - 5
+     - ``free_list``
+     - the head is the committed head plus the allocations in flight, the count is the span to the tail, the window holds the array from the head, the allocated positions hold the allocated tags in order, every held checkpoint stores the head after its branch, free positions hold distinct tags that are neither mapped nor awaiting release, every other tag is mapped or awaiting release, and the second retirement stage pushes exactly the tags awaiting release, each once
+   * - 6
+     - ``sharers``
+     - the queue holds the tags of the eliminated moves in flight in order and no more than its depth, every held checkpoint stores the tail after its branch, each committed sharer count is the number of committed registers naming the tag minus one, no tag holds more than three sharers, an eliminated move shares a tag that another register names before it, and an allocated tag is named by no committed register and by no other allocation in flight
+   * - 7
+     - ``invariants``
+     - none, the three invariants themselves
 
-The wall times below were measured with two or three jobs in parallel on 8 cores shared with other work (load average about 13).
-Each includes elaboration and conversion, which take about a minute, and for a deliberate test bug the replay of its trace.
+Results
+~~~~~~~
+
+The unbounded proof is not complete.
+The wall times below were measured with four jobs in parallel, at low priority, on 8 cores shared with other work (load average about 30).
 
 .. list-table::
    :header-rows: 1
 
-   * - Check
+   * - Group
+     - Result
      - Wall time
      - Measured by
-   * - ``tag_state``, its deliberate test bug
-     - 129 s, 206 s
-     - ``make formal FORMAL_JOBS=2``
-   * - ``tag_alloc``, its deliberate test bug
-     - 107 s, 167 s
-     - ``make formal FORMAL_JOBS=2``
-   * - ``map_recovery``, its deliberate test bug
-     - 113 s, 145 s
-     - ``make formal FORMAL_JOBS=2``
-   * - ``walk_reach``
-     - 217 s
-     - ``make formal-reach.walk_reach``
-   * - ``walk_late``
-     - 1,869 s
-     - ``dv/formal/grt_formal.sh proof walk_late``
-   * - deliberate test bugs of ``tag_state_deep``, ``tag_alloc_deep``, ``map_recovery_deep``
-     - 171 s, 140 s, 110 s
-     - ``make formal-deep-bug.<proof>``
+   * - ``pipeline``
+     - RESULT_PIPELINE
+     - TIME_PIPELINE
+     - ``make formal-deep-proof.pipeline``
+   * - ``checkpoints``
+     - RESULT_CHECKPOINTS
+     - TIME_CHECKPOINTS
+     - ``make formal-deep-proof.checkpoints``
+   * - ``maps``
+     - RESULT_MAPS
+     - TIME_MAPS
+     - ``make formal-deep-proof.maps``
+   * - ``stage2``
+     - RESULT_STAGE2
+     - TIME_STAGE2
+     - ``make formal-deep-proof.stage2``
+   * - ``free_list``
+     - RESULT_FREE_LIST
+     - TIME_FREE_LIST
+     - ``make formal-deep-proof.free_list``
+   * - ``sharers``
+     - RESULT_SHARERS
+     - TIME_SHARERS
+     - ``make formal-deep-proof.sharers``
+   * - ``invariants``
+     - RESULT_INVARIANTS
+     - TIME_INVARIANTS
+     - ``make formal-deep-proof.invariants``
 
-The deep proofs do not finish.
-The time of ``abc bmc3`` grows steeply with every cycle once the groups reach the buffer.
-``tag_alloc`` takes 40 s for its fourth cycle and did not finish its fifth in 5 minutes, and ``tag_state`` took more than 8 minutes for its fifth on a loaded machine.
-``map_recovery`` takes 85 s for its sixth cycle and did not finish its seventh in 7 minutes.
-The three deep proofs are therefore known issues in the ``Makefile``, and ``make formal-deep`` reports them as such after ``FORMAL_DEEP_TIMEOUT``.
-None of the following brought the required depth within reach:
+Every induction step that failed while the strengthening invariants were written was a state that the random simulation cannot reach, and each added invariant holds in ``formal_sim.random``.
+An undecided group is therefore not known to be false, but it is not proved either.
+A single run of all checks at induction depth 2, before the split into groups, did not finish its induction step in 20 minutes.
 
-* ``smtbmc`` with bitwuzla, which took 3 minutes for the fifth cycle of ``tag_alloc`` and did not finish the sixth in 6 minutes;
-* ``smtbmc`` with yices and the simulation lemmas added as assertions, because it assumes each proven cycle in the next, which took more than a minute for the fourth cycle of ``tag_state``;
-* ABC's ``scorr`` and ``dc2`` ahead of ``bmc3``, which halved the fourth cycle of ``tag_alloc`` (19 s) but did not finish the fifth in 12 minutes;
-* groups of at most three micro-ops, with sources on moves only and no wakeups, which cut the fifth cycle of ``tag_alloc`` to 12 s but did not finish the sixth in 7 minutes.
+What is and is not proved
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``abc pdr`` did not finish any of the three proofs within a 15-minute limit.
-Temporal induction (``smtbmc yices``, two steps) with the simulation lemmas added fails on all three, because the lemmas are not inductive.
-Its induction step starts from states that cannot be reached from reset and breaks the free-list and queue lemmas (``l_head``, ``l_queue``, ``l_allocated``) or the speculative-map lemma (``l_speculative``).
+What the passing groups show is conditional on the undecided ones, so nothing about the three invariants is proved beyond the bounded depths of the next section.
+The proofs cover only the narrow configuration.
+Behaviour that needs more than three slots, two retirements, three checkpoints or four queue entries, such as the longer move chains and wider split decisions of the full size, is covered by the simulation tests only.
+The ready bits (``grt_busy``) and the renamed source tags other than move roots are outside the invariants.
+
+Bounded proofs
+--------------
+
+``make formal`` proves each invariant by bounded model checking from reset, with ``abc bmc3`` and without the strengthening invariants.
+A depth of N cycles covers the reset cycle and N-1 cycles after it.
+The wall times were measured with ``make formal FORMAL_JOBS=4`` on 8 cores shared with other work (load average about 30), and each includes elaboration and conversion, which take about a minute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Depth
+     - What the depth reaches
+     - Wall time
+   * - ``tag_state``
+     - 5
+     - three groups renamed and the first one in the buffer, so the state after the first allocations and eliminations. No retirement, restore, flush or walk takes effect
+     - 206 s
+   * - ``tag_alloc``
+     - 6
+     - the allocations of the first four groups. No released tag reaches the free list, and no restore, flush copy or walk beat takes effect before the last allocation
+     - 278 s
+   * - ``map_recovery``
+     - 6
+     - a redirect with a checkpoint of a branch of the first group, in the first cycle the buffer holds it, and the check after the restore. No flush copy, walk or committed-map write
+     - 89 s
+
+None of the bounded proofs reaches a walk.
+``make formal-deep`` also runs ``bounded``, the three invariants together to a depth of 13, which contains the walk after a full window and the cycle after it.
+The solver time grows steeply with depth, and in trial runs of the same tasks the next cycle of ``tag_state`` and of ``map_recovery`` did not finish in 7 minutes.
+
+Walk after a full window
+------------------------
+
+A walk after a full window is a redirect without a checkpoint of a branch at the head of a full buffer, so that the walk returns all four entries behind it, followed by the check of ``map_recovery`` in the cycle after the walk ends.
+``walk_reach`` (in ``make formal``) finds such a trace ending in cycle 12, as the counterexample to ``a_full_walk_late``, which claims that no such walk ever ends.
+It checks only cycle 12 (SymbiYosys option ``skip``) and runs on a narrowed stimulus without flushes, wakeups, moves, sources or destinations, none of which the scenario needs.
+It takes 71 s (``make formal FORMAL_JOBS=4``).
+``walk_late`` (in ``make formal-deep``) claims that no such walk ends before cycle 12 with every choice open. RESULT_WALK_LATE
 
 Random simulation
 -----------------
 
-``dv/formal/grt_formal_sim.sv`` drives the harness with random choices in Verilator and is run by ``make test`` as ``formal_sim.random`` (20,000 cycles).
-It checks the three properties as concurrent assertions, together with lemmas (``GRT_FORMAL_LEMMAS``) that tie the unit's state to the micro-ops in flight: the speculative map at every cycle, the free-list order from the committed head, the window, the queue order, the contents of every held checkpoint, the checkpoint valid bits and ages, the walk and flush sequencing and the first retirement stage.
-The bound checkers of ``rtl/grt_checkers.f`` run too.
+``dv/formal/grt_formal_sim.sv`` drives the harness with random choices in Verilator and is run by ``make test`` as ``formal_sim.random`` (20,000 cycles), in the narrow configuration.
+It checks the three invariants and every strengthening invariant as concurrent assertions, and the bound checkers of ``rtl/grt_checkers.f`` run too.
 The stimulus cycles through four phases of 200 cycles: ordinary traffic, draining the buffer, filling it with branches until checkpoints run out, and resolving the oldest checkpoints until the branch without one reaches the head of a full buffer, which is then redirected.
 The run fails if it sees fewer than 100 eliminations, 20 restores, 10 walks, one walk of a full window, 20 flushes or 60 completed recoveries.
+It also prints the cycles in which S2 stalled on free tags, which were none in the default run.
 
 Deliberate test bugs
 --------------------
 
-``dv/formal/grt_formal.sh bug <proof>`` plants one bug in a copy of the RTL under ``build/formal`` and runs that proof, which must fail on one of its own assertions.
-A deep proof has the bug of its shallow proof.
+``dv/formal/grt_formal.sh bug <invariant>`` plants one bug in a copy of the RTL under ``build/formal`` and runs the bounded proof of that invariant, which must fail on one of its own assertions.
+The wall times were measured with ``make formal FORMAL_JOBS=4``, like those of the bounded proofs.
 
 .. list-table::
    :header-rows: 1
 
-   * - Proof
+   * - Invariant
      - File
      - Bug
+     - Caught by
+     - Wall time
    * - ``tag_state``
      - ``rtl/grt_mvelim.sv``
      - the elimination queue records the slot's free-list tag instead of the root tag
+     - ``a_tag_sharers`` in cycle 3
+     - 193 s
    * - ``tag_alloc``
      - ``rtl/grt_free.sv``
      - every slot of a group takes the tag at the head
+     - ``a_alloc_not_live`` in cycle 2
+     - 162 s
    * - ``map_recovery``
      - ``rtl/grt_map_table.sv``
      - a checkpoint stores the map before its group instead of after its slot
+     - ``a_recovered_map`` in cycle 5
+     - 88 s

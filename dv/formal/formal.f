@@ -1,5 +1,6 @@
 -D FORMAL
 -D GRT_SMALL
+-D GRT_NARROW
 --top grt_formal_harness
 grt_pkg.sv
 grt_steer.sv

@@ -14,9 +14,8 @@ case $mode in
   *) echo "$usage"; exit 2 ;;
 esac
 
-# Name the bug of each proof and the assertions that must catch it
-# A deep proof keeps the bug of its shallow proof.
-case ${check%_deep} in
+# Name the bug of each invariant and the assertions that must catch it
+case $check in
   tag_state)
     file=rtl/grt_mvelim.sv
     old='queue_d[e] |= root_tag[i] & {TagBits{hit}};'
@@ -33,10 +32,14 @@ case ${check%_deep} in
     new='assign checkpoint_value_s2[a][r] = speculative_map_q[r];'
     catch='a_recovered_map|a_committed_map' ;;
   walk_reach|walk_late)
-    [ "$mode" = bug ] && { echo "$check has no deliberate test bug"; exit 2; }
     catch='a_full_walk_late' ;;
+  pipeline|checkpoints|maps|stage2|free_list|sharers|invariants|bounded) ;;
   *) echo "unknown check $check"; exit 2 ;;
 esac
+if [ "$mode" = bug ] && [ -z "${file:-}" ]; then
+  echo "$check has no deliberate test bug"
+  exit 2
+fi
 depth=$(sed -n "s/^$check: depth //p" "$sby_file")
 [ -n "$depth" ] || { echo "no depth for $check in $sby_file"; exit 2; }
 
@@ -71,7 +74,11 @@ log=$work/sby/logfile.txt
 case $mode in
   proof)
     grep -q 'DONE (PASS, rc=0)' "$log" || { echo "proof did not pass (sby exit $code)"; exit 1; }
-    echo "proof passed to depth $depth" ;;
+    if grep -q "^$check: mode prove" "$sby_file"; then
+      echo "proof passed, base case and induction step of $depth cycle"
+    else
+      echo "proof passed to depth $depth"
+    fi ;;
   bug)
     grep -q 'DONE (FAIL, rc=2)' "$log" || { echo "proof did not fail (sby exit $code)"; exit 1; }
     grep -Eq "failed assertion .*($catch)" "$log" || { echo "bug caught by another assertion"; exit 1; }

@@ -2,14 +2,16 @@
 
 // Check a property every cycle out of reset
 // Yosys takes an immediate assertion, and simulation runs the same expression as concurrent SVA.
-// A run that proves one group of checks assumes every other check to have held in the cycle
-// before. Each check at a cycle then rests only on checks at earlier cycles, so the groups can be
-// proved in separate runs.
+// A run that proves one group of checks assumes the groups before it in the same cycle and the
+// groups after it in the cycle before. Each check then rests only on checks that come earlier in
+// time or in group order, so the groups can be proved in separate runs.
 `ifdef FORMAL
 `define GRT_FORMAL_CHECK(label, expr) \
   if (grt_formal_pkg::proved(`"label`")) begin : label``_proof \
     always_comb if (rst_ni) label : assert (expr); \
-  end else begin : label``_lemma \
+  end else if (grt_formal_pkg::earlier(`"label`")) begin : label``_given \
+    always_comb if (rst_ni) assume (expr); \
+  end else begin : label``_held \
     logic held_q; \
     always_ff @(posedge clk_i) held_q <= !rst_ni || (expr); \
     always_comb if (rst_ni) assume (held_q); \
@@ -199,7 +201,7 @@ module grt_formal_harness
 
   // Offer a group, holding it until it is taken or withdrawn
   assign decode_rename_valid_s1 = decode_hold_q || choice.decode_valid;
-  assign decode_rename_uop_s1   = decode_hold_q ? decode_held_q : decode_offer;
+  assign decode_rename_uop_s1 = decode_hold_q ? decode_held_q : decode_offer;
 
   // Retire a prefix of live entries, stopping at an unresolved checkpoint
   always_comb begin
@@ -612,7 +614,8 @@ module grt_formal_harness
     grt_tag_t [ElimQueueDepth-1:0] queue;
     logic [QueueBits:0] queue_head;
     logic [QueueBits:0] queue_tail;
-    grt_formal_refs_t [NumTags-1:0] free_copies;
+    logic [NumTags-1:0] free_live;
+    grt_tag_t [NumTags-1:0] free_tag;
     grt_formal_refs_t [NumTags-1:0] sharers;
     logic [NumTags-1:0] mapped;
     logic [NumTags-1:0] awaiting;
@@ -625,18 +628,15 @@ module grt_formal_harness
     assign queue_head = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.head_q;
     assign queue_tail = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.tail_q;
 
-    // Count the free-list positions from the head up to the tail that hold each tag
+    // Mark the free-list positions from the head up to the tail
     assign free_span = free_tail - free_head;
 
     always_comb begin
-      for (int unsigned t = 0; t < NumTags; t++) begin
-        free_copies[t] = '0;
-        for (int unsigned p = 0; p < NumTags; p++) begin
-          logic [PositionBits-1:0] offset;
-          offset = PositionBits'(p) - free_head[PositionBits-1:0];
-          free_copies[t] += grt_formal_refs_t'(({1'b0, offset} < free_span)
-              && (free_array[p%NumBanks][p/NumBanks] == grt_tag_t'(t)));
-        end
+      for (int unsigned p = 0; p < NumTags; p++) begin
+        logic [PositionBits-1:0] offset;
+        offset = PositionBits'(p) - free_head[PositionBits-1:0];
+        free_live[p] = {1'b0, offset} < free_span;
+        free_tag[p] = free_array[p%NumBanks][p/NumBanks];
       end
     end
 
@@ -743,6 +743,33 @@ module grt_formal_harness
             == queue_head + (QueueBits + 1)'(elim_before[d][j+1]))
     end
 
+    // Free positions hold distinct tags that are neither mapped nor awaiting release, and every
+    // other tag is mapped or awaiting release
+    logic [NumTags-1:0] placed;
+
+    always_comb begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        placed[t] = refs[d][t] != '0 || awaiting_q[d][t];
+        for (int unsigned p = 0; p < NumTags; p++) begin
+          placed[t] |= free_live[p] && free_tag[p] == grt_tag_t'(t);
+        end
+      end
+    end
+
+    for (genvar p = 0; p < NumTags; p++) begin : g_free
+      `GRT_FORMAL_CHECK(
+          l_free_unmapped,
+          !free_live[p] || (refs[d][free_tag[p]] == '0 && !awaiting_q[d][free_tag[p]]))
+      for (genvar other = p + 1; other < NumTags; other++) begin : g_other
+        `GRT_FORMAL_CHECK(l_free_distinct,
+                          !(free_live[p] && free_live[other]) || free_tag[p] != free_tag[other])
+      end
+    end
+
+    for (genvar t = 0; t < NumTags; t++) begin : g_placed
+      `GRT_FORMAL_CHECK(l_placed, placed[t])
+    end
+
     // Committed sharer counts follow the committed map
     grt_formal_refs_t [NumTags-1:0] committed_refs;
 
@@ -756,18 +783,19 @@ module grt_formal_harness
     end
 
     for (genvar t = 0; t < NumTags; t++) begin : g_count
-      `GRT_FORMAL_CHECK(l_shared_count, grt_formal_refs_t'(shared_count[t])
+      `GRT_FORMAL_CHECK(l_shared_count,
+                        grt_formal_refs_t'(shared_count[t])
           == ((committed_refs[t] == '0) ? '0 : committed_refs[t] - 1'b1))
       `GRT_FORMAL_CHECK(l_sharer_limit, sharers[t] <= grt_formal_refs_t'(SharerLimit))
     end
 
-    `GRT_FORMAL_CHECK(l_queue_length,
-                      (queue_tail - queue_head) <= (QueueBits + 1)'(ElimQueueDepth))
+    `GRT_FORMAL_CHECK(l_queue_length, (queue_tail - queue_head) <= (QueueBits + 1)'(ElimQueueDepth))
 
     // Each freed tag is pushed once
     for (genvar k = 0; k < RetireWidth; k++) begin : g_push
       for (genvar later = k + 1; later < RetireWidth; later++) begin : g_later
-        `GRT_FORMAL_CHECK(l_pushed_once, !(release_mask[k] && release_mask[later])
+        `GRT_FORMAL_CHECK(l_pushed_once,
+                          !(release_mask[k] && release_mask[later])
             || u_grt_rename.u_grt_retire.release_tag_r2[k]
             != u_grt_rename.u_grt_retire.release_tag_r2[later])
       end
@@ -790,8 +818,18 @@ module grt_formal_harness
         end
       end
 
-      `GRT_FORMAL_CHECK(l_old_tag, !writes
-          || flight[j].dest.old_tag == after_map[d][j][flight[j].dest.index[IndexBits-1:0]])
+      `GRT_FORMAL_CHECK(
+          l_alloc_unmapped,
+          !(writes && !flight[j].eliminated) || committed_refs[flight[j].dest.tag] == '0)
+      for (genvar later = j + 1; later < FlightDepth; later++) begin : g_later
+        `GRT_FORMAL_CHECK(l_alloc_once,
+                          !(writes && !flight[j].eliminated && flight_valid[later]
+            && flight[later].dest.valid && flight[later].dest.domain == grt_domain_e'(d)
+            && !flight[later].eliminated) || flight[later].dest.tag != flight[j].dest.tag)
+      end
+      `GRT_FORMAL_CHECK(
+          l_old_tag,
+          !writes || flight[j].dest.old_tag == after_map[d][j][flight[j].dest.index[IndexBits-1:0]])
       `GRT_FORMAL_CHECK(l_shared_root, !(writes && flight[j].eliminated) || names != '0)
     end
 
@@ -842,8 +880,7 @@ module grt_formal_harness
       always_comb begin
         later_same = 1'b0;
         for (int unsigned j = i + 1; j < DecodeWidth; j++) begin
-          later_same |= stage2_writes[j]
-              && stage2_slot[j].dest_index == stage2_slot[i].dest_index;
+          later_same |= stage2_writes[j] && stage2_slot[j].dest_index == stage2_slot[i].dest_index;
         end
       end
 
@@ -859,17 +896,20 @@ module grt_formal_harness
         end
       end
 
-      `GRT_FORMAL_CHECK(l_stage2_dest, !stage2_writes[i] || (stage2_slot[i].dest_index < ArchRegs
+      `GRT_FORMAL_CHECK(l_stage2_dest,
+                        !stage2_writes[i] || (stage2_slot[i].dest_index < ArchRegs
           && (d != GRT_DOMAIN_INT || stage2_slot[i].dest_index != '0)
           && (!stage2_slot[i].dest_bypass.group_hit
               || stage2_slot[i].dest_bypass.group_slot < grt_slot_t'(DecodeWidth))
           && (!stage2_slot[i].dest_bypass.departed_hit
               || stage2_slot[i].dest_bypass.departed_slot < grt_slot_t'(DecodeWidth))))
-      `GRT_FORMAL_CHECK(l_stage2_old_tag, !stage2_writes[i] || u_grt_rename.map_rename_old_tag_s2[d][i]
+      `GRT_FORMAL_CHECK(l_stage2_old_tag,
+                        !stage2_writes[i] || u_grt_rename.map_rename_old_tag_s2[d][i]
           == stage2_map[i][stage2_slot[i].dest_index[IndexBits-1:0]])
-      `GRT_FORMAL_CHECK(l_stage2_map_write, !stage2_writes[i]
-          || stage2_slot[i].map_write == !later_same)
-      `GRT_FORMAL_CHECK(l_stage2_dest_bypass, !stage2_writes[i]
+      `GRT_FORMAL_CHECK(l_stage2_map_write,
+                        !stage2_writes[i] || stage2_slot[i].map_write == !later_same)
+      `GRT_FORMAL_CHECK(l_stage2_dest_bypass,
+                        !stage2_writes[i]
           || (stage2_slot[i].dest_bypass.group_hit == earlier_same
               && (!earlier_same || stage2_slot[i].dest_bypass.group_slot == earlier_slot)))
 
@@ -918,8 +958,9 @@ module grt_formal_harness
         end
       end
 
-      `GRT_FORMAL_CHECK(l_root_lookup, !stage2_candidate[i]
-          || (root_valid && (!root.bypass.group_hit || producer_ok)))
+      `GRT_FORMAL_CHECK(
+          l_root_lookup,
+          !stage2_candidate[i] || (root_valid && (!root.bypass.group_hit || producer_ok)))
       `GRT_FORMAL_CHECK(l_root_value, !stage2_candidate[i] || chained || direct)
     end
 
@@ -938,12 +979,14 @@ module grt_formal_harness
         end
       end
 
-      `GRT_FORMAL_CHECK(l_lookup_index, !live || (stage2_lookup[p].index < ArchRegs
+      `GRT_FORMAL_CHECK(l_lookup_index,
+                        !live || (stage2_lookup[p].index < ArchRegs
           && (d != GRT_DOMAIN_INT || stage2_lookup[p].index != '0)
           && (!stage2_lookup[p].bypass.departed_hit
               || stage2_lookup[p].bypass.departed_slot < grt_slot_t'(DecodeWidth))))
       `GRT_FORMAL_CHECK(l_lookup_group, !(live && stage2_lookup[p].bypass.group_hit) || producer_ok)
-      `GRT_FORMAL_CHECK(l_lookup_held, !(live && !stage2_lookup[p].bypass.group_hit)
+      `GRT_FORMAL_CHECK(l_lookup_held,
+                        !(live && !stage2_lookup[p].bypass.group_hit)
           || u_grt_rename.map_rename_src_tag_s2[d][p]
           == stage2_map[0][stage2_lookup[p].index[IndexBits-1:0]])
     end
@@ -952,10 +995,21 @@ module grt_formal_harness
 `ifdef GRT_FORMAL_TAG_STATE
     // Every tag is free, mapped or awaiting release, and once only
     for (genvar t = 0; t < NumTags; t++) begin : g_tag
-      grt_formal_refs_t states;
-      assign states = free_copies[t] + grt_formal_refs_t'(mapped[t])
-          + grt_formal_refs_t'(awaiting[t]);
-      `GRT_FORMAL_CHECK(a_tag_state, states == grt_formal_refs_t'(1))
+      logic free_hit;
+      logic free_twice;
+
+      // Find the tag at one free position, or at two
+      always_comb begin
+        free_hit   = 1'b0;
+        free_twice = 1'b0;
+        for (int unsigned p = 0; p < NumTags; p++) begin
+          free_twice |= free_hit && free_live[p] && free_tag[p] == grt_tag_t'(t);
+          free_hit |= free_live[p] && free_tag[p] == grt_tag_t'(t);
+        end
+      end
+
+      `GRT_FORMAL_CHECK(a_tag_state,
+                        !free_twice && 2'(free_hit) + 2'(mapped[t]) + 2'(awaiting[t]) == 2'd1)
       `GRT_FORMAL_CHECK(a_tag_sharers, sharers[t] == (mapped[t] ? refs[d][t] - 1'b1 : '0))
     end
 
@@ -1049,10 +1103,12 @@ module grt_formal_harness
 
   // A checkpoint held by a branch is never carried by a younger micro-op
   for (genvar j = 0; j < FlightDepth; j++) begin : g_checkpoint
-    `GRT_FORMAL_CHECK(l_checkpoint_range, !(flight_valid[j] && flight[j].checkpoint_valid)
+    `GRT_FORMAL_CHECK(l_checkpoint_range,
+                      !(flight_valid[j] && flight[j].checkpoint_valid)
         || flight[j].checkpoint < grt_checkpoint_t'(NumCheckpoints))
     for (genvar later = j + 1; later < FlightDepth; later++) begin : g_later
-      `GRT_FORMAL_CHECK(l_checkpoint_younger, !(flight_holds[j] && flight_valid[later]
+      `GRT_FORMAL_CHECK(l_checkpoint_younger,
+                        !(flight_holds[j] && flight_valid[later]
           && flight[later].checkpoint_valid) || flight[later].checkpoint != flight[j].checkpoint)
     end
   end
@@ -1066,29 +1122,32 @@ module grt_formal_harness
   end
 
   // Buffer bounds and entries
-  `GRT_FORMAL_CHECK(l_rob_count, rob_live_q <= rob_count_q
-      && rob_count_q <= grt_formal_index_t'(RobDepth))
+  `GRT_FORMAL_CHECK(l_rob_count,
+                    rob_live_q <= rob_count_q && rob_count_q <= grt_formal_index_t'(RobDepth))
   `GRT_FORMAL_CHECK(l_rob_room, 5'(rob_count_q) + 5'(presented_count) <= 5'(RobDepth))
   `GRT_FORMAL_CHECK(l_squashed, walking_q || flush_r1_q || flush_r2_q || rob_live_q == rob_count_q)
-  `GRT_FORMAL_CHECK(l_flushing, !(flush_r1_q || flush_r2_q)
-      || (rob_live_q == '0 && !walking_q && !(flush_r1_q && flush_r2_q)))
+  `GRT_FORMAL_CHECK(
+      l_flushing,
+      !(flush_r1_q || flush_r2_q) || (rob_live_q == '0 && !walking_q && !(flush_r1_q && flush_r2_q)))
   `GRT_FORMAL_CHECK(l_flush_retired, !flush_r2_q || retired_valid_r1_q == '0)
 
   for (genvar e = 0; e < RobDepth; e++) begin : g_rob
     `GRT_FORMAL_CHECK(l_rob_empty, grt_formal_index_t'(e) < rob_count_q || rob_q[e] == '0)
-    `GRT_FORMAL_CHECK(l_rob_entry, grt_formal_index_t'(e) >= rob_count_q
+    `GRT_FORMAL_CHECK(l_rob_entry,
+                      grt_formal_index_t'(e) >= rob_count_q
         || (rob_q[e].entry.valid && (!rob_q[e].entry.checkpoint_valid || rob_q[e].branch)
             && (!rob_q[e].resolved || rob_q[e].branch)))
   end
 
   // Destinations in flight name a renamed register
   for (genvar j = 0; j < FlightDepth; j++) begin : g_flight_dest
-    `GRT_FORMAL_CHECK(l_flight_dest, !(flight_valid[j] && flight[j].dest.valid)
+    `GRT_FORMAL_CHECK(l_flight_dest,
+                      !(flight_valid[j] && flight[j].dest.valid)
         || (flight[j].dest.domain inside {GRT_DOMAIN_INT, GRT_DOMAIN_FP}
             && flight[j].dest.index < ArchRegs
             && (flight[j].dest.domain != GRT_DOMAIN_INT || flight[j].dest.index != '0)))
-    `GRT_FORMAL_CHECK(l_flight_elim, !(flight_valid[j] && flight[j].eliminated)
-        || flight[j].dest.valid)
+    `GRT_FORMAL_CHECK(l_flight_elim,
+                      !(flight_valid[j] && flight[j].eliminated) || flight[j].dest.valid)
   end
 
   // S2 and S3 match the shadows of the harness
@@ -1099,10 +1158,11 @@ module grt_formal_harness
     `GRT_FORMAL_CHECK(l_stage2_slot,
                       stage2_slots_q[i] == (u_grt_rename.rename_valid_s2_q && slot.valid))
     `GRT_FORMAL_CHECK(l_stage2_branch, stage2_branch_q[i] == (stage2_slots_q[i] && slot.checkpoint))
-    `GRT_FORMAL_CHECK(l_stage2_domain, !stage2_slots_q[i]
-        || slot.dest_domain inside {GRT_DOMAIN_INT, GRT_DOMAIN_FP})
+    `GRT_FORMAL_CHECK(l_stage2_domain,
+                      !stage2_slots_q[i] || slot.dest_domain inside {GRT_DOMAIN_INT, GRT_DOMAIN_FP})
     `GRT_FORMAL_CHECK(l_stage2_move, !(stage2_slots_q[i] && slot.move) || slot.dest_valid)
-    `GRT_FORMAL_CHECK(l_stage3_branch, !(rename_dispatch_uop_s3[i].valid
+    `GRT_FORMAL_CHECK(l_stage3_branch,
+                      !(rename_dispatch_uop_s3[i].valid
         && rename_dispatch_uop_s3[i].checkpoint_valid) || stage3_branch_q[i])
   end
 
@@ -1118,25 +1178,25 @@ module grt_formal_harness
     end
   end
 
-  `GRT_FORMAL_CHECK(l_taken, u_grt_rename.rename_taken_s1_q == '0 || (decode_hold_q
-      && (u_grt_rename.rename_taken_s1_q & ~held_valid) == '0
-      && u_grt_rename.rename_taken_s1_q != held_valid
-      && ((u_grt_rename.rename_taken_s1_q + 1'b1) & u_grt_rename.rename_taken_s1_q) == '0))
+  `GRT_FORMAL_CHECK(
+      l_taken,
+      u_grt_rename.rename_taken_s1_q == '0 || (decode_hold_q && (u_grt_rename.rename_taken_s1_q & ~held_valid) == '0 && u_grt_rename.rename_taken_s1_q != held_valid && ((u_grt_rename.rename_taken_s1_q + 1'b1) & u_grt_rename.rename_taken_s1_q) == '0))
 
   // S2 holds one run of slots
   for (genvar i = 1; i + 1 < DecodeWidth; i++) begin : g_run
-    `GRT_FORMAL_CHECK(l_stage2_run, stage2_slots_q[i] || stage2_slots_q[i-1:0] == '0
-        || stage2_slots_q[DecodeWidth-1:i+1] == '0)
+    `GRT_FORMAL_CHECK(
+        l_stage2_run,
+        stage2_slots_q[i] || stage2_slots_q[i-1:0] == '0 || stage2_slots_q[DecodeWidth-1:i+1] == '0)
   end
 
   // S2 is empty while a recovery holds decode, and the free lists reload only then
-  `GRT_FORMAL_CHECK(l_stage2_quiet, !u_grt_rename.rename_valid_s2_q
-      || !(walking_q || flush_r1_q || flush_r2_q))
-  `GRT_FORMAL_CHECK(l_stage3_quiet, !u_grt_rename.rename_valid_s3_q
-      || !(walking_q || flush_r1_q || flush_r2_q))
-  `GRT_FORMAL_CHECK(l_reload, !u_grt_rename.rename_valid_s2_q
-      || !(u_grt_rename.g_domain[GRT_DOMAIN_INT].u_grt_free.reload_q
-           || u_grt_rename.g_domain[GRT_DOMAIN_FP].u_grt_free.reload_q))
+  `GRT_FORMAL_CHECK(l_stage2_quiet,
+                    !u_grt_rename.rename_valid_s2_q || !(walking_q || flush_r1_q || flush_r2_q))
+  `GRT_FORMAL_CHECK(l_stage3_quiet,
+                    !u_grt_rename.rename_valid_s3_q || !(walking_q || flush_r1_q || flush_r2_q))
+  `GRT_FORMAL_CHECK(
+      l_reload,
+      !u_grt_rename.rename_valid_s2_q || !(u_grt_rename.g_domain[GRT_DOMAIN_INT].u_grt_free.reload_q || u_grt_rename.g_domain[GRT_DOMAIN_FP].u_grt_free.reload_q))
 
   // Recovery sequencing matches the harness
   `GRT_FORMAL_CHECK(l_walking, u_grt_rename.u_grt_recover.walking_q == walking_q)
@@ -1189,7 +1249,12 @@ module grt_formal_harness
   always_comb if (rst_ni) a_full_walk_late : assert (!(walk_ended_q && full_walk_q));
 `endif
 
-`ifdef FORMAL
+`ifdef GRT_FORMAL_ANY_STATE
+  // Start from any state with reset released
+  // The checks of the last group follow within one cycle from the groups before, so a single
+  // cycle from an unconstrained state proves them.
+  always_comb assume (rst_ni);
+`elsif FORMAL
   // Hold reset in the first cycle only
   logic formal_first_q = 1'b1;
 

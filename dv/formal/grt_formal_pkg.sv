@@ -26,30 +26,35 @@ package grt_formal_pkg;
 `endif
 
   // Name the group of each check
+  // Groups 1 to 6 are proved across one clock edge. Group 7 holds the three invariants, which
+  // follow from the earlier groups within one cycle.
   function automatic int unsigned check_group(string label);
     case (label)
       "l_held", "l_free_checkpoints", "l_age", "l_checkpoint_range", "l_checkpoint_younger":
       return 2;
-      "l_speculative", "l_old_tag", "l_checkpoint_map", "a_committed_map", "a_recovered_map":
-      return 3;
+      "l_speculative", "l_old_tag", "l_checkpoint_map", "a_committed_map": return 3;
       "l_stage2_dest", "l_stage2_old_tag", "l_stage2_map_write", "l_stage2_dest_bypass",
-          "l_lookup_index", "l_lookup_group",
-          "l_lookup_held", "l_root_lookup", "l_root_value":
+          "l_lookup_index", "l_lookup_group", "l_lookup_held", "l_root_lookup", "l_root_value":
       return 4;
       "l_head", "l_count", "l_window", "l_allocated", "l_checkpoint_head", "l_pushed",
-          "l_pushed_once", "a_alloc_not_live":
+          "l_pushed_once", "l_free_unmapped", "l_free_distinct", "l_placed":
       return 5;
-      "a_tag_state", "a_speculative_mapped":
-      return 6;
       "l_queue", "l_queued", "l_queue_length", "l_checkpoint_tail", "l_shared_count",
-          "l_sharer_limit", "a_tag_sharers", "l_shared_root":
+          "l_sharer_limit", "l_shared_root", "l_alloc_unmapped", "l_alloc_once":
+      return 6;
+      "a_tag_state", "a_tag_sharers", "a_speculative_mapped", "a_alloc_not_live", "a_recovered_map":
       return 7;
       default: return 1;
     endcase
   endfunction
 
+  // Test whether a run asserts a check, or assumes it in the same cycle
   function automatic logic proved(string label);
     return ProvedGroup == 0 || check_group(label) == ProvedGroup;
+  endfunction
+
+  function automatic logic earlier(string label);
+    return check_group(label) < ProvedGroup;
   endfunction
 
   typedef logic [RobIndexBits-1:0] grt_formal_index_t;

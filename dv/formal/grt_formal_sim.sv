@@ -22,6 +22,7 @@ module grt_formal_sim;
   int unsigned        flushes;
   int unsigned        retired;
   int unsigned        settled;
+  int unsigned        stalls;
 
   grt_formal_harness u_grt_formal_harness (
       .clk_i   (clk_i),
@@ -126,6 +127,7 @@ module grt_formal_sim;
       flushes += 32'(u_grt_formal_harness.event_flush);
       retired += 32'(u_grt_formal_harness.retire_count);
       settled += 32'(u_grt_formal_harness.settled_q);
+      stalls += 32'(u_grt_formal_harness.rename_status_stall_s2 != '0);
       full_walks += 32'(u_grt_formal_harness.walk_ended_q && u_grt_formal_harness.full_walk_q);
     end
   end
@@ -144,6 +146,7 @@ module grt_formal_sim;
     flushes = 0;
     retired = 0;
     settled = 0;
+    stalls = 0;
 
     // Reset for two cycles
     clk_i = 1'b0;
@@ -169,6 +172,7 @@ module grt_formal_sim;
     $display("renamed %0d, eliminated %0d, retired %0d, restores %0d, flushes %0d", renamed,
              eliminated, retired, restores, flushes);
     $display("walks %0d (%0d of a full window), walked %0d", walks, full_walks, walked);
+    $display("cycles with S2 stalled on free tags %0d", stalls);
 
     // Fail a run that missed the situations the properties are about
     if (eliminated < 100 || restores < 20 || walks < 10 || full_walks < 1 || flushes < 20
