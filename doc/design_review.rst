@@ -141,3 +141,33 @@ These faults were found while the vector build, the random recovery tests, the s
      - Low
      - The wakeup port row of the specification allows each tag on at most one port of its domain, and the ready-bit section states both input rules of ``grt_busy``.
      - ``busy.random``, ``busy.wakeup_alloc``
+
+Area revision
+-------------
+
+The changes of the area revision were reviewed in the same way before they were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - mv a1, a0 and addi a0, a0, 1 retire in one group while the tag T of a0 has no table entry. If the move takes an entry (T, 1) and the release of T looks for an entry only at the start of the cycle, T ends with a count of 1 instead of 0 and leaks when a1 is overwritten. Two moves of one tag in one group would take two entries that each read back a count of 1, so T is freed while a third register still maps it.
+     - High
+     - The table is written once per distinct tag of the group, with the start count plus the group's increments minus its kept releases. Only the first increment of a tag without an entry takes one, and the entry is valid only when that final count is nonzero.
+     - ``dir_elim_move_release``, ``dir_elim_double_move``, ``mvelim.table_takes``, and the table assertion of the move-elimination checker in every test
+   * - DR-21
+     - 15 shared pairs fill a table of 16 entries. One retirement group releases four shared tags to zero and eliminates four moves onto new tags, so every take must land in an entry that only the closed form of the same cycle frees. That serial path (match, closed form, net count, n-th free entry, write select) is about 3.5 ns.
+     - High
+     - The table has the bound of shared tags plus ``RetireWidth`` entries (23 integer, 24 FP). Retirement entry *k* takes the free entry of rank *k* among the registered valid bits, in parallel with the closed form, and a free only clears a valid bit.
+     - ``dir_elim_table_full``, ``dir_elim_table_recover``, ``mvelim.table_full``, the occupancy assertion of the move-elimination checker, and ``make synth`` (``sta.scalar``) for the retirement stage, not yet run on the table
+   * - DR-22
+     - beq holds checkpoint k in slot 1 and add x5 in slot 2 maps x5 from tag A to the new tag C. The checkpoint stores the group's map (x5 is C) and the record (x5, A). If the restore copy won over the port writes, as it wins over a walk beat, x5 would stay C after a redirect on k while the free-list head moves back over C, so C would be allocated again while x5 still maps to it. A walk beat in the restore cycle would also compete for the ports.
+     - High
+     - In a restore cycle the write ports carry the checkpoint's records and the walk beat of that cycle is dropped. The records win over the copy, the oldest slot wins among them and a flush copy wins over both. An assertion checks that no walk entry is valid in a restore cycle.
+     - ``dir_restore_repeat``, ``dir_restore_walk``, ``dir_split_checkpoint``, assertions ``a_restore_copy`` and ``a_restore_no_walk``

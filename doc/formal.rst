@@ -133,7 +133,7 @@ Yosys takes the immediate assertion form, and the Verilator run checks the same 
      - Checked
    * - ``tag_state``
      - ``a_tag_state``, ``a_tag_sharers``, ``a_speculative_mapped``
-     - every tag is held exactly once among the free-list positions from the head up to the tail, the mapped tags and the tags awaiting release. The committed sharer count plus the queued eliminations of a tag equals its count minus one when it is mapped and zero otherwise. The speculative map names mapped tags only
+     - every tag is held exactly once among the free-list positions from the head up to the tail, the mapped tags and the tags awaiting release. The committed sharer count of a tag (the sum of the counts of the shared-tag table entries that hold it) plus its queued eliminations equals its count minus one when it is mapped and zero otherwise. The speculative map names mapped tags only
    * - ``tag_alloc``
      - ``a_alloc_not_live``
      - every tag allocated when S2 advances has a count of zero, is not awaiting release, and is not allocated by an earlier slot of the same group
@@ -169,7 +169,7 @@ Its run starts from an unconstrained state with reset released (``GRT_FORMAL_ANY
      - the held checkpoints are exactly those of the unresolved branches in flight, the free count, the age order of every pair, checkpoint numbers in range, and no younger micro-op carries a checkpoint that an older branch holds
    * - 3
      - ``maps``
-     - the speculative map is the committed map with every micro-op in flight applied, every old tag in flight is the map before its micro-op, every held checkpoint stores the map after its branch, and the unit's committed map equals the harness's
+     - the speculative map is the committed map with every micro-op in flight applied, every old tag in flight is the map before its micro-op, every held checkpoint (its group map with the old tags of the group's later slots applied) is the map after its branch, and the unit's committed map equals the harness's
    * - 4
      - ``stage2``
      - every S2 lookup either names an earlier slot that writes its register or resolves to the speculative map, old tags are the map before their slot, the destination bypass names the youngest earlier writer, only the last writer of a register writes the map, and the root of every move candidate is a register that no earlier slot rewrites, or the root of an earlier candidate whose destination stays in place
@@ -178,7 +178,7 @@ Its run starts from an unconstrained state with reset released (``GRT_FORMAL_ANY
      - the head is the committed head plus the allocations in flight, the count is the span to the tail, the window holds the array from the head, the allocated positions hold the allocated tags in order, every held checkpoint stores the head after its branch, free positions hold distinct tags that are neither mapped nor awaiting release, every other tag is mapped or awaiting release, and the second retirement stage pushes exactly the tags awaiting release, each once
    * - 6
      - ``sharers``
-     - the queue holds the tags of the eliminated moves in flight in order and no more than its depth, every held checkpoint stores the tail after its branch, each committed sharer count is the number of committed registers naming the tag minus one, no tag holds more than three sharers, an eliminated move shares a tag that another register names before it, and an allocated tag is named by no committed register and by no other allocation in flight
+     - the queue holds the tags of the eliminated moves in flight in order and no more than its depth, every held checkpoint stores the tail after its branch, the shared-tag table holds distinct tags with nonzero counts, each tag's committed count is the number of committed registers naming it minus one, no tag holds more than three sharers, an eliminated move shares a tag that another register names before it, and an allocated tag is named by no committed register and by no other allocation in flight
    * - 7
      - ``invariants``
      - none, the three invariants themselves
@@ -312,6 +312,6 @@ The wall times were measured with ``make formal FORMAL_JOBS=4``, like those of t
      - 162 s
    * - ``map_recovery``
      - ``rtl/grt_map_table.sv``
-     - a checkpoint stores the map before its group instead of after its slot
+     - a restore copies the checkpoint's map over the old tags of the slots after its branch instead of under them
      - ``a_recovered_map`` in cycle 5
      - 88 s

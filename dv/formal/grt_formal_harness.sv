@@ -35,6 +35,8 @@ module grt_formal_harness
   localparam int unsigned QueueBits = $clog2(ElimQueueDepth);
   localparam int unsigned NumRows = NumTags / NumBanks;
   localparam int unsigned BankBits = $clog2(NumBanks);
+  localparam int unsigned NumRecords = DecodeWidth - 1;
+  localparam int unsigned RecordBits = 1 + IndexBits + TagBits;
 
   // Ports of the unit
   logic                                                    decode_rename_valid_s1;
@@ -610,12 +612,15 @@ module grt_formal_harness
     logic [PositionBits:0] free_head;
     logic [PositionBits:0] free_tail;
     logic [PositionBits:0] free_span;
-    logic [NumTags-1:0][1:0] shared_count;
+    localparam int unsigned SharedEntries = (ArchRegs - FirstReg[d]) / 2 + RetireWidth;
+    logic [SharedEntries-1:0] shared_valid;
+    logic [SharedEntries-1:0][TagBits+1:0] shared_entries;
     grt_tag_t [ElimQueueDepth-1:0] queue;
     logic [QueueBits:0] queue_head;
     logic [QueueBits:0] queue_tail;
     logic [NumTags-1:0] free_live;
     grt_tag_t [NumTags-1:0] free_tag;
+    grt_formal_refs_t [NumTags-1:0] table_count;
     grt_formal_refs_t [NumTags-1:0] sharers;
     logic [NumTags-1:0] mapped;
     logic [NumTags-1:0] awaiting;
@@ -623,7 +628,8 @@ module grt_formal_harness
     assign free_array = u_grt_rename.g_domain[d].u_grt_free.array_q;
     assign free_head = u_grt_rename.g_domain[d].u_grt_free.head_q;
     assign free_tail = u_grt_rename.g_domain[d].u_grt_free.tail_q;
-    assign shared_count = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.count_q;
+    assign shared_valid = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.shared_valid_q;
+    assign shared_entries = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.shared_q;
     assign queue = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.queue_q;
     assign queue_head = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.head_q;
     assign queue_tail = u_grt_rename.g_domain[d].g_mvelim.u_grt_mvelim.tail_q;
@@ -640,10 +646,17 @@ module grt_formal_harness
       end
     end
 
-    // Add each committed sharer count to the queued eliminations of its tag
+    // Add the committed sharer counts of the table entries of a tag to its queued eliminations
+    // A second entry of one tag adds its count again, so the sum shows it.
     always_comb begin
       for (int unsigned t = 0; t < NumTags; t++) begin
-        sharers[t] = grt_formal_refs_t'(shared_count[t]);
+        table_count[t] = '0;
+        for (int unsigned e = 0; e < SharedEntries; e++) begin
+          table_count[t] += grt_formal_refs_t'(shared_entries[e][1:0]) &
+              {$bits(grt_formal_refs_t) {
+               shared_valid[e] && (shared_entries[e][TagBits+1:2] == grt_tag_t'(t))}};
+        end
+        sharers[t] = table_count[t];
         for (int unsigned e = 0; e < ElimQueueDepth; e++) begin
           logic [QueueBits-1:0] offset;
           offset = QueueBits'(e) - queue_head[QueueBits-1:0];
@@ -667,6 +680,8 @@ module grt_formal_harness
     logic [NumCheckpoints-1:0][PositionBits:0] checkpoint_head;
     logic [NumCheckpoints-1:0][QueueBits:0] checkpoint_tail;
     grt_tag_t [NumCheckpoints-1:0][ArchRegs-1:FirstIndex] checkpoint_map;
+    grt_tag_t [NumCheckpoints-1:0][ArchRegs-1:FirstIndex] stored_map;
+    logic [NumCheckpoints-1:0][NumRecords-1:0][RecordBits-1:0] stored_record;
     logic [RetireWidth-1:0] release_mask;
     logic [NumTags-1:0] pushed;
 
@@ -679,11 +694,30 @@ module grt_formal_harness
     assign release_mask = u_grt_rename.u_grt_retire.release_mask_r2[d];
 
     if (d == GRT_DOMAIN_INT) begin : g_int
-      assign checkpoint_map =
+      assign stored_map =
           u_grt_rename.g_domain[d].g_int.u_grt_imap.u_grt_map_table.checkpoint_map_q;
+      assign stored_record =
+          u_grt_rename.g_domain[d].g_int.u_grt_imap.u_grt_map_table.checkpoint_record_q;
     end else begin : g_fp
-      assign checkpoint_map =
-          u_grt_rename.g_domain[d].g_fp.u_grt_fmap.u_grt_map_table.checkpoint_map_q;
+      assign stored_map = u_grt_rename.g_domain[d].g_fp.u_grt_fmap.u_grt_map_table.checkpoint_map_q;
+      assign stored_record =
+          u_grt_rename.g_domain[d].g_fp.u_grt_fmap.u_grt_map_table.checkpoint_record_q;
+    end
+
+    // Apply each checkpoint's old tags to its group map, the oldest slot last
+    always_comb begin
+      for (int unsigned c = 0; c < NumCheckpoints; c++) begin
+        checkpoint_map[c] = stored_map[c];
+        for (int unsigned p = 0; p < NumRecords; p++) begin
+          logic [RecordBits-1:0] record;
+          record = stored_record[c][p];
+          for (int unsigned r = FirstIndex; r < ArchRegs; r++) begin
+            if (record[RecordBits-1] && record[TagBits+:IndexBits] == IndexBits'(r)) begin
+              checkpoint_map[c][r] = record[TagBits-1:0];
+            end
+          end
+        end
+      end
     end
 
     always_comb begin
@@ -783,10 +817,20 @@ module grt_formal_harness
     end
 
     for (genvar t = 0; t < NumTags; t++) begin : g_count
-      `GRT_FORMAL_CHECK(l_shared_count,
-                        grt_formal_refs_t'(shared_count[t])
-          == ((committed_refs[t] == '0) ? '0 : committed_refs[t] - 1'b1))
+      `GRT_FORMAL_CHECK(
+          l_shared_count,
+          table_count[t] == ((committed_refs[t] == '0) ? '0 : committed_refs[t] - 1'b1))
       `GRT_FORMAL_CHECK(l_sharer_limit, sharers[t] <= grt_formal_refs_t'(SharerLimit))
+    end
+
+    // Table entries hold distinct tags with nonzero counts
+    for (genvar e = 0; e < SharedEntries; e++) begin : g_shared
+      `GRT_FORMAL_CHECK(l_shared_entry, !shared_valid[e] || shared_entries[e][1:0] != '0)
+      for (genvar other = e + 1; other < SharedEntries; other++) begin : g_other
+        `GRT_FORMAL_CHECK(l_shared_once,
+                          !(shared_valid[e] && shared_valid[other])
+            || shared_entries[e][TagBits+1:2] != shared_entries[other][TagBits+1:2])
+      end
     end
 
     `GRT_FORMAL_CHECK(l_queue_length, (queue_tail - queue_head) <= (QueueBits + 1)'(ElimQueueDepth))

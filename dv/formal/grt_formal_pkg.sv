@@ -40,7 +40,8 @@ package grt_formal_pkg;
           "l_pushed_once", "l_free_unmapped", "l_free_distinct", "l_placed":
       return 5;
       "l_queue", "l_queued", "l_queue_length", "l_checkpoint_tail", "l_shared_count",
-          "l_sharer_limit", "l_shared_root", "l_alloc_unmapped", "l_alloc_once":
+          "l_shared_entry", "l_shared_once", "l_sharer_limit", "l_shared_root",
+          "l_alloc_unmapped", "l_alloc_once":
       return 6;
       "a_tag_state", "a_tag_sharers", "a_speculative_mapped", "a_alloc_not_live", "a_recovered_map":
       return 7;
