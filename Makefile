@@ -526,13 +526,12 @@ KNOWN_ISSUES += formal.maps formal.free_list formal.sharers formal.invariants
 formal:
 	@rm -rf build/results/formal
 	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%) \
-	  formal-reach.walk_reach
+	  formal-reach.walk_reach formal-proof.walk_late
 	@$(SUMMARY) formal $(SUMMARY_END)
 
 formal-deep:
 	@rm -rf build/results/formal_deep
-	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_GROUPS:%=formal-deep-proof.%) formal-deep-proof.bounded \
-	  formal-deep-proof.walk_late
+	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_GROUPS:%=formal-deep-proof.%) formal-deep-proof.bounded
 	@$(SUMMARY) formal_deep $(SUMMARY_END)
 
 formal-proof.%:

@@ -41,7 +41,7 @@ Run the proofs of ``make ci`` with
 
    make formal
 
-The target runs the bounded proofs of the three invariants, their three deliberate test bugs and the walk witness (see below), prints one ``PASS`` or ``FAIL`` line for each and ends with a count, like the other targets.
+The target runs the bounded proofs of the three invariants, their three deliberate test bugs, the walk witness and the check that no earlier walk exists (see below), prints one ``PASS`` or ``FAIL`` line for each and ends with a count, like the other targets.
 It runs ``FORMAL_JOBS`` (6) SymbiYosys jobs in parallel, each limited to ``FORMAL_TIMEOUT`` (540 s).
 On a loaded machine you must raise the time-out, for example ``make formal FORMAL_TIMEOUT=1500``.
 
@@ -242,7 +242,8 @@ Bounded proofs
 
 ``make formal`` proves each invariant by bounded model checking from reset, with ``abc bmc3`` and without the strengthening invariants.
 A depth of N cycles covers the reset cycle and N-1 cycles after it.
-The wall times were measured with ``make formal FORMAL_JOBS=4`` on 8 cores shared with other work (load average about 30), and each includes elaboration and conversion, which take about a minute.
+The wall times were measured with ``make formal FORMAL_JOBS=4`` on 8 cores shared with other work (load average about 30), and each includes elaboration and conversion, which take about half a minute.
+The whole target took under four minutes.
 
 .. list-table::
    :header-rows: 1
@@ -254,15 +255,15 @@ The wall times were measured with ``make formal FORMAL_JOBS=4`` on 8 cores share
    * - ``tag_state``
      - 5
      - three groups renamed and the first one in the buffer, so the state after the first allocations and eliminations. No retirement, restore, flush or walk takes effect
-     - 206 s
+     - 130 s
    * - ``tag_alloc``
      - 6
      - the allocations of the first four groups. No released tag reaches the free list, and no restore, flush copy or walk beat takes effect before the last allocation
-     - 278 s
+     - 192 s
    * - ``map_recovery``
      - 6
      - a redirect with a checkpoint of a branch of the first group, in the first cycle the buffer holds it, and the check after the restore. No flush copy, walk or committed-map write
-     - 89 s
+     - 54 s
 
 None of the bounded proofs reaches a walk.
 ``make formal-deep`` also runs ``bounded``, the three invariants together to a depth of 13, which contains the walk after a full window and the cycle after it.
@@ -274,8 +275,9 @@ Walk after a full window
 A walk after a full window is a redirect without a checkpoint of a branch at the head of a full buffer, so that the walk returns all four entries behind it, followed by the check of ``map_recovery`` in the cycle after the walk ends.
 ``walk_reach`` (in ``make formal``) finds such a trace ending in cycle 12, as the counterexample to ``a_full_walk_late``, which claims that no such walk ever ends.
 It checks only cycle 12 (SymbiYosys option ``skip``) and runs on a narrowed stimulus without flushes, wakeups, moves, sources or destinations, none of which the scenario needs.
-It takes 71 s (``make formal FORMAL_JOBS=4``).
-``walk_late`` (in ``make formal-deep``) claims that no such walk ends before cycle 12 with every choice open. RESULT_WALK_LATE
+It takes 51 s (``make formal FORMAL_JOBS=4``).
+``walk_late`` (also in ``make formal``) proves ``a_full_walk_late`` with every choice open to a depth of 12, so no such walk ends before cycle 12.
+It takes 44 s (``make formal FORMAL_JOBS=4``).
 
 Random simulation
 -----------------
@@ -304,14 +306,14 @@ The wall times were measured with ``make formal FORMAL_JOBS=4``, like those of t
      - ``rtl/grt_mvelim.sv``
      - the elimination queue records the slot's free-list tag instead of the root tag
      - ``a_tag_sharers`` in cycle 3
-     - 193 s
+     - 126 s
    * - ``tag_alloc``
      - ``rtl/grt_free.sv``
      - every slot of a group takes the tag at the head
      - ``a_alloc_not_live`` in cycle 2
-     - 162 s
+     - 91 s
    * - ``map_recovery``
      - ``rtl/grt_map_table.sv``
      - a restore copies the checkpoint's map over the old tags of the slots after its branch instead of under them
      - ``a_recovered_map`` in cycle 5
-     - 88 s
+     - 70 s

@@ -87,7 +87,7 @@ Each copy then starts from the reference objects, and make recompiles only the f
 A fault that adds or removes a member of a module class changes a header that every file includes, so that row recompiles the whole testbench.
 
 `make coverage` merges the coverage data that `make test` writes and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
-`make formal` runs the SymbiYosys proofs of the small configuration (see [doc/formal.rst](doc/formal.rst)).
+`make formal` runs the bounded SymbiYosys proofs of the narrow formal configuration (see [doc/formal.rst](doc/formal.rst)).
 
 ### Release checks
 
@@ -99,7 +99,7 @@ These targets run outside `make ci`, because each takes from a quarter of an hou
 | `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `scripts/grt_pnr_report.py` |
 | `make gls` | the gate-level checks of the scalar netlist of `make synth` (see [dv/README.rst](dv/README.rst)) |
 | `make area` | a synthesis with the hierarchy kept, and the area of every unit and structure (see [doc/area.rst](doc/area.rst)) |
-| `make formal-deep` | the formal proofs at the depth of a walk after a full window, and the check that no such walk ends earlier |
+| `make formal-deep` | the k-induction groups of the unbounded formal proof, the bounded proof at the depth of a walk after a full window, and the check that no such walk ends earlier |
 
 The whole block is far past what one layout run on ASAP7 can take (216,171 cells), so `make pnr` lays out the scalar build at the small sizes of `GRT_SMALL` (`FLOW_VARIANT=small`): registers 0 to 7 and 16 tags in each domain.
 Every width of the group, retirement and walk paths is kept, so the S2 path from the elimination decision through allocation to the map and checkpoint writes, the retirement path and the decode handshake each lie inside the one run.
