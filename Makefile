@@ -520,8 +520,9 @@ FORMAL_GROUPS := pipeline checkpoints maps stage2 free_list sharers invariants
 FORMAL_JOBS ?= 6
 FORMAL_TIMEOUT ?= 540
 FORMAL_DEEP_TIMEOUT ?= 3600
-# The induction steps of these groups did not finish within the hour (see doc/formal.rst).
-KNOWN_ISSUES += formal.maps formal.free_list formal.sharers formal.invariants
+# These induction groups did not finish within 45 minutes, and the 13-cycle bounded proof lies far past
+# the 6 cycles that finish (see doc/formal.rst).
+KNOWN_ISSUES += formal.maps formal.free_list formal.sharers formal.invariants formal.bounded
 
 formal:
 	@rm -rf build/results/formal

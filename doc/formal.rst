@@ -187,7 +187,8 @@ Results
 ~~~~~~~
 
 The unbounded proof is not complete.
-The wall times below were measured with four jobs in parallel, at low priority, on 8 cores shared with other work (load average about 30).
+``pipeline``, ``checkpoints`` and ``stage2`` pass, while the induction steps of ``maps``, ``free_list`` and ``sharers`` and the one-cycle check of ``invariants`` did not finish within 45 minutes each.
+The wall times were measured with ``FORMAL_DEEP_TIMEOUT=2700`` and four or five jobs in parallel, at low priority, on 8 cores shared with other work (load average about 30).
 
 .. list-table::
    :header-rows: 1
@@ -197,21 +198,21 @@ The wall times below were measured with four jobs in parallel, at low priority, 
      - Wall time
      - Measured by
    * - ``pipeline``
-     - RESULT_PIPELINE
-     - TIME_PIPELINE
+     - pass
+     - 353 s
      - ``make formal-deep-proof.pipeline``
    * - ``checkpoints``
-     - RESULT_CHECKPOINTS
-     - TIME_CHECKPOINTS
+     - pass
+     - 386 s
      - ``make formal-deep-proof.checkpoints``
+   * - ``stage2``
+     - pass
+     - 1,535 s
+     - ``make formal-deep-proof.stage2``
    * - ``maps``
      - RESULT_MAPS
      - TIME_MAPS
      - ``make formal-deep-proof.maps``
-   * - ``stage2``
-     - RESULT_STAGE2
-     - TIME_STAGE2
-     - ``make formal-deep-proof.stage2``
    * - ``free_list``
      - RESULT_FREE_LIST
      - TIME_FREE_LIST
@@ -225,9 +226,9 @@ The wall times below were measured with four jobs in parallel, at low priority, 
      - TIME_INVARIANTS
      - ``make formal-deep-proof.invariants``
 
-Every induction step that failed while the strengthening invariants were written was a state that the random simulation cannot reach, and each added invariant holds in ``formal_sim.random``.
+Every failed induction step met while the strengthening invariants were written started from an unreachable state, and every invariant added for it holds in ``formal_sim.random``.
 An undecided group is therefore not known to be false, but it is not proved either.
-A single run of all checks at induction depth 2, before the split into groups, did not finish its induction step in 20 minutes.
+Before the split into groups, a single run of all checks at induction depth 2 did not finish its induction step in 20 minutes.
 
 What is and is not proved
 ~~~~~~~~~~~~~~~~~~~~~~~~~

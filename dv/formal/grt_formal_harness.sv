@@ -998,7 +998,8 @@ module grt_formal_harness
                 && stage2_slot[q].dest_index == stage2_slot[earlier].dest_index;
           end
           chained |= earlier < i && stage2_candidate[earlier]
-              && stage2_slot[earlier].root_port == root_port && !rewritten[earlier];
+              && stage2_slot[earlier].root_port == root_port && !rewritten[earlier]
+              && stage2_slot[earlier].dest_index != stage2_slot[i].dest_index;
         end
       end
 
