@@ -188,8 +188,10 @@ build-iq: $(IQ_KINDS:%=build-iq_%)
 build-iq_%:
 	@$(call build,iq_$*,grt_iq_tb,-GQueuePort=$(iq_$*_PORT) -f dv/sched_unit/iq.f)
 
+# The narrow configuration of the harness makes some range checks constant, so their warnings are waived.
 build-formal_sim:
-	@$(call build,formal_sim,grt_formal_sim,-f rtl/grt_scalar.f -f rtl/grt_checkers.f -f dv/formal/sim.f)
+	@$(call build,formal_sim,grt_formal_sim,-Wno-UNSIGNED -Wno-CMPCONST -Wno-WIDTHEXPAND -f rtl/grt_scalar.f -f rtl/grt_checkers.f \
+	  -f dv/formal/sim.f)
 
 build-sched_tb:
 	@$(call build,sched_tb,grt_sched_tb,$(sched_checkers_FILES) -f dv/sched/tb.f)
@@ -599,26 +601,26 @@ coverage-report.%:
 	  $(CHECK) coverage $$name -- sh -c 'echo "$$2"; [ "$$1" = PASS ]' sh "$$verdict" "$$detail"; \
 	done 3< build/coverage/$*/report.txt
 
-# Formal proofs of the small configuration, each with a deliberate test bug that must fail it
-# The deep proofs reach a walk after a full window and run outside make ci.
+# Formal proofs of the narrow configuration, each with a deliberate test bug that must fail it
 FORMAL_PROOFS := tag_state tag_alloc map_recovery
-FORMAL_DEEP_PROOFS := $(FORMAL_PROOFS:%=%_deep)
+# Groups of the k-induction proof, each proved with the others assumed
+FORMAL_GROUPS := pipeline checkpoints maps stage2 free_list sharers invariants
 FORMAL_JOBS ?= 6
 FORMAL_TIMEOUT ?= 540
 FORMAL_DEEP_TIMEOUT ?= 3600
-# The deep proofs time out, because the solver time grows steeply with depth (see doc/formal.rst).
-KNOWN_ISSUES += formal.tag_state_deep formal.tag_alloc_deep formal.map_recovery_deep
+# These induction groups did not finish within 45 minutes, and the 13-cycle bounded proof lies far past
+# the 6 cycles that finish (see doc/formal.rst).
+KNOWN_ISSUES += formal.maps formal.free_list formal.sharers formal.invariants formal.bounded
 
 formal:
 	@rm -rf build/results/formal
 	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%) \
-	  formal-reach.walk_reach
+	  formal-reach.walk_reach formal-proof.walk_late
 	@$(SUMMARY) formal $(SUMMARY_END)
 
 formal-deep:
 	@rm -rf build/results/formal_deep
-	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_DEEP_PROOFS:%=formal-deep-proof.%) \
-	  $(FORMAL_DEEP_PROOFS:%=formal-deep-bug.%) formal-deep-proof.walk_late
+	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_GROUPS:%=formal-deep-proof.%) formal-deep-proof.bounded
 	@$(SUMMARY) formal_deep $(SUMMARY_END)
 
 formal-proof.%:
@@ -632,10 +634,6 @@ formal-reach.%:
 
 formal-deep-proof.%:
 	@$(CHECK) formal_deep formal.$* --timeout $(FORMAL_DEEP_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
-
-formal-deep-bug.%:
-	@$(CHECK) formal_deep formal.$*.test_bug --timeout $(FORMAL_DEEP_TIMEOUT) -- \
-	  $(ROOT)/dv/formal/grt_formal.sh bug $*
 
 # Murphi models of the scheduler's replay rules, outside CI
 # Every model runs as written and once per deliberate fault, in a copy under build/model whose Fault
