@@ -520,7 +520,7 @@ FORMAL_GROUPS := pipeline checkpoints maps stage2 free_list sharers invariants
 FORMAL_JOBS ?= 6
 FORMAL_TIMEOUT ?= 540
 FORMAL_DEEP_TIMEOUT ?= 3600
-# These induction groups did not finish within 45 minutes, and the 13-cycle bounded proof lies far past
+# These induction groups have no result within 45 minutes, and the 13-cycle bounded proof lies far past
 # the 6 cycles that finish (see doc/formal.rst).
 KNOWN_ISSUES += formal.maps formal.free_list formal.sharers formal.invariants formal.bounded
 

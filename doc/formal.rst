@@ -172,7 +172,7 @@ Its run starts from an unconstrained state with reset released (``GRT_FORMAL_ANY
      - the speculative map is the committed map with every micro-op in flight applied, every old tag in flight is the map before its micro-op, every held checkpoint (its group map with the old tags of the group's later slots applied) is the map after its branch, and the unit's committed map equals the harness's
    * - 4
      - ``stage2``
-     - every S2 lookup either names an earlier slot that writes its register or resolves to the speculative map, old tags are the map before their slot, the destination bypass names the youngest earlier writer, only the last writer of a register writes the map, and the root of every move candidate is a register that no earlier slot rewrites, or the root of an earlier candidate whose destination stays in place
+     - every S2 lookup either names an earlier slot that writes its register or resolves to the speculative map, old tags are the map before their slot, the destination bypass names the youngest earlier writer, only the last writer of a register writes the map, and the root of every move candidate is a register that no earlier slot rewrites, or the root of an earlier candidate whose destination, another register than its own, stays in place
    * - 5
      - ``free_list``
      - the head is the committed head plus the allocations in flight, the count is the span to the tail, the window holds the array from the head, the allocated positions hold the allocated tags in order, every held checkpoint stores the head after its branch, free positions hold distinct tags that are neither mapped nor awaiting release, every other tag is mapped or awaiting release, and the second retirement stage pushes exactly the tags awaiting release, each once
@@ -187,8 +187,9 @@ Results
 ~~~~~~~
 
 The unbounded proof is not complete.
-``pipeline``, ``checkpoints`` and ``stage2`` pass, while the induction steps of ``maps``, ``free_list`` and ``sharers`` and the one-cycle check of ``invariants`` did not finish within 45 minutes each.
-The wall times were measured with ``FORMAL_DEEP_TIMEOUT=2700`` and four or five jobs in parallel, at low priority, on 8 cores shared with other work (load average about 30).
+``pipeline``, ``checkpoints`` and ``stage2`` pass, and ``sharers`` SHARERS_SUMMARY.
+The induction steps of ``maps`` and ``free_list`` and the one-cycle check of ``invariants`` did not finish within 45 minutes each.
+The wall times were measured with ``FORMAL_DEEP_TIMEOUT=2700`` (2280 for the reruns) and four to six jobs in parallel, at low priority, on 8 cores shared with other work (load average about 30).
 
 .. list-table::
    :header-rows: 1
@@ -207,26 +208,30 @@ The wall times were measured with ``FORMAL_DEEP_TIMEOUT=2700`` and four or five 
      - ``make formal-deep-proof.checkpoints``
    * - ``stage2``
      - pass
-     - 1,535 s
+     - 433 s
      - ``make formal-deep-proof.stage2``
    * - ``maps``
-     - RESULT_MAPS
-     - TIME_MAPS
+     - undecided, time-out
+     - 2,700 s
      - ``make formal-deep-proof.maps``
    * - ``free_list``
-     - RESULT_FREE_LIST
-     - TIME_FREE_LIST
+     - undecided, time-out
+     - 2,700 s
      - ``make formal-deep-proof.free_list``
    * - ``sharers``
-     - RESULT_SHARERS
-     - TIME_SHARERS
+     - SHARERS_RESULT
+     - SHARERS_TIME
      - ``make formal-deep-proof.sharers``
    * - ``invariants``
-     - RESULT_INVARIANTS
-     - TIME_INVARIANTS
+     - undecided, time-out
+     - 2,700 s
      - ``make formal-deep-proof.invariants``
 
-Every failed induction step met while the strengthening invariants were written started from an unreachable state, and every invariant added for it holds in ``formal_sim.random``.
+The first run of ``sharers`` failed its induction step on ``l_shared_root`` after 1,226 s.
+It started from an S2 group in which a move candidate was chained to an earlier candidate with the same destination, which the steering never produces, because a candidate's source and destination differ.
+``l_root_value`` now excludes that case, and ``stage2`` and ``sharers`` were run again with it (``stage2`` had passed before in 1,535 s).
+The runs of ``pipeline`` and ``checkpoints`` still hold, because they only assume ``l_root_value``, and the stronger form implies the weaker one.
+Every other failed induction step met while the strengthening invariants were written also started from an unreachable state, and every invariant added for one holds in ``formal_sim.random``.
 An undecided group is therefore not known to be false, but it is not proved either.
 Before the split into groups, a single run of all checks at induction depth 2 did not finish its induction step in 20 minutes.
 

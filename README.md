@@ -130,7 +130,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit, in each build | scalar 99.7% (320/321), vector 99.7% (325/326), every unit at least 97.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
 | Branch points of the RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 97.3% (179/184), vector 97.3% (179/184), every unit at least 93.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
 | Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
-| Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 5, 6 and 6 cycles in the narrow formal configuration (`GRT_NARROW`, 5-entry window), which reaches one restore and no walk. A walk after its full window ends in cycle 12 at the earliest (`formal.walk_reach`, `formal.walk_late`). Not met: of the seven k-induction groups of the unbounded proof, three pass and four did not finish within 45 minutes | `make formal`, `make formal-deep` |
+| Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 5, 6 and 6 cycles in the narrow formal configuration (`GRT_NARROW`, 5-entry window), which reaches one restore and no walk. A walk after its full window ends in cycle 12 at the earliest (`formal.walk_reach`, `formal.walk_late`). Not met: of the seven k-induction groups of the unbounded proof (`make formal-deep`), `pipeline`, `checkpoints` and `stage2` pass, `maps`, `free_list` and `invariants` did not finish within 45 minutes, and `sharers` has no result | `make formal`, `make formal-deep` |
 | Deliberate test bugs caught | all, at most two waived with a reason | 31 of 32 killed, 1 waived as equivalent | `make mutants` |
 | Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 25.2 minutes (1,513 s), 271 passed, 0 failed | `bash .ci/run` (`make ci`) |
 | Layout at the small sizes: nets routed, router DRC violations | every net, none | 52,695 of 52,695, 0 | `make pnr` (`pnr.report`) |
@@ -169,7 +169,7 @@ The release has the following limits, each described under known issues:
 | No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
 | Layout only at the small sizes | The full-size block is timed only before placement. The paths that scale with the register count (the 224:1 reads, the tag decoders of the ready bits and sharer counts) are longer at full size than in the layout, where they have 16 tags. Its setup slack at WC is 11.9 ps, on the decode handshake. The last `make pnr` was killed by the out-of-memory handler in detailed routing while other builds shared the machine, and was resumed from global routing with the same settings. |
 | Cover point `c_wakeup_alloc` is hit only by a unit test | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The `busy.*` unit tests of `grt_busy` hit it. |
-| Formal proofs are shallow | `make formal` proves its three invariants only by bounded model checking to 5, 6 and 6 cycles from reset, in the narrow formal configuration (`GRT_NARROW`), because the solver time grows steeply with depth. A walk after a full window of that configuration ends in cycle 12 at the earliest, so a bounded proof that contains it needs 13 cycles. The unbounded proof by k-induction of `make formal-deep` adds strengthening invariants and is split into seven groups. `pipeline`, `checkpoints` and `stage2` pass, but `maps`, `free_list`, `sharers` and `invariants` did not finish within 45 minutes each, so they are listed in `KNOWN_ISSUES` together with the 13-cycle bounded proof. The invariants and every strengthening invariant run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
+| Formal proofs are shallow | `make formal` proves its three invariants only by bounded model checking to 5, 6 and 6 cycles from reset, in the narrow formal configuration (`GRT_NARROW`), because the solver time grows steeply with depth. A walk after a full window of that configuration ends in cycle 12 at the earliest, so a bounded proof that contains it needs 13 cycles. The unbounded proof by k-induction of `make formal-deep` adds strengthening invariants and is split into seven groups. `pipeline`, `checkpoints` and `stage2` pass, but `maps`, `free_list` and `invariants` did not finish within 45 minutes each, and `sharers` failed its induction step once on an unreachable S2 group and has no result since the lemma was strengthened. These four groups are listed in `KNOWN_ISSUES` together with the 13-cycle bounded proof. The invariants and every strengthening invariant run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job took 44 s to 192 s of wall time with four jobs at a load average of about 30, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
