@@ -187,7 +187,7 @@ Results
 ~~~~~~~
 
 The unbounded proof is not complete.
-``pipeline``, ``checkpoints`` and ``stage2`` pass, and ``sharers`` SHARERS_SUMMARY.
+``pipeline``, ``checkpoints`` and ``stage2`` pass, and ``sharers`` has no result, because its rerun after the change described below was stopped after 30 minutes.
 The induction steps of ``maps`` and ``free_list`` and the one-cycle check of ``invariants`` did not finish within 45 minutes each.
 The wall times were measured with ``FORMAL_DEEP_TIMEOUT=2700`` (2280 for the reruns) and four to six jobs in parallel, at low priority, on 8 cores shared with other work (load average about 30).
 
@@ -219,8 +219,8 @@ The wall times were measured with ``FORMAL_DEEP_TIMEOUT=2700`` (2280 for the rer
      - 2,700 s
      - ``make formal-deep-proof.free_list``
    * - ``sharers``
-     - SHARERS_RESULT
-     - SHARERS_TIME
+     - undecided, stopped
+     - 1,780 s
      - ``make formal-deep-proof.sharers``
    * - ``invariants``
      - undecided, time-out
