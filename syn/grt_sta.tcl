@@ -61,18 +61,18 @@ set s1_end {rename_group_s2_q root_port rename_taken_s1_q rename_valid_s2_q map_
 set s2_start {rename_group_s2_q root_port rename_valid_s2_q map_busy_read_tag_s2 old_tag_q
   map_busy_departed_tag_s2 departed_ready_s2 tag_ready_s2 u_grt_free.window_q u_grt_free.reload_q
   u_grt_free.head_q u_grt_free.free_status_count u_grt_mvelim.queue_q u_grt_mvelim.head_q
-  u_grt_mvelim.tail_q u_grt_mvelim.count_q checkpoint_valid_q age_first_q}
+  u_grt_mvelim.tail_q u_grt_mvelim.shared_valid_q u_grt_mvelim.shared_q checkpoint_valid_q age_first_q}
 set s2_end {rename_dispatch_uop_s3 rename_slot_valid_s3_q rename_dispatch_valid_s3
   speculative_map_q checkpoint_map_q map_busy_departed_tag_s2 departed_ready_s2 tag_ready_s2
   checkpoint_head_q checkpoint_tail_q u_grt_free.head_q u_grt_free.free_status_count
-  u_grt_free.window_q u_grt_mvelim.queue_q u_grt_mvelim.tail_q u_grt_mvelim.count_q
+  u_grt_free.window_q u_grt_mvelim.queue_q u_grt_mvelim.tail_q u_grt_mvelim.shared_valid_q u_grt_mvelim.shared_q
   checkpoint_valid_q age_first_q checkpoint_record_q}
 
 # Retirement and recovery registers
 set retire_start {u_grt_retire.entry_r1 u_grt_retire.entry_valid_r1 u_grt_retire.release_mask_r2
   u_grt_retire.release_tag_r2 u_grt_retire.retire_map_write_r1 u_grt_retire.retire_mvelim_release_r1}
 set retire_end {committed_map_q u_grt_free.array_q u_grt_free.window_q u_grt_free.tail_q
-  u_grt_free.free_status_count u_grt_free.committed_q u_grt_mvelim.count_q u_grt_mvelim.head_q
+  u_grt_free.free_status_count u_grt_free.committed_q u_grt_mvelim.shared_valid_q u_grt_mvelim.shared_q u_grt_mvelim.head_q
   u_grt_retire.entry_r1 u_grt_retire.entry_valid_r1 u_grt_retire.release_mask_r2
   u_grt_retire.release_tag_r2 u_grt_retire.retire_map_write_r1 u_grt_retire.retire_mvelim_release_r1}
 set recover_end {speculative_map_q u_grt_free.head_q u_grt_free.free_status_count
