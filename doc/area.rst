@@ -6,7 +6,9 @@ Most of that area is in two structures that exist once per domain.
 The sharer counts of move elimination (two bits per tag, updated by eight retirements per cycle) and the eight checkpoint maps each take about a fifth of the block.
 The rest of the rename maps, the free lists and the ready bits follow, and steering, recovery and retirement together take less than a twentieth.
 These figures were measured on release 1.0.
-The sharer counts have since been replaced by the shared-tag table described below, and the block has not been measured again.
+The sharer counts have since been replaced by the shared-tag table, and the checkpoints by group checkpoints, both described below.
+The flat scalar netlist of the revised block is 20,241 µm² (171,948 cells, 12,477 flip-flop bits), 18% less than release 1.0, as measured by ``make synth`` (``synth.scalar``).
+Its breakdown by unit has not been measured with ``make area``, so the tables below describe release 1.0.
 
 Checkpoint storage and write ports
 ----------------------------------
@@ -276,7 +278,8 @@ The S2 count read is a match of six root tags against the entries, and the retir
      - 517
 
 The table saves 315 flip-flop bits, counted from the RTL, which brings the estimate for the scalar build from 11,872 to about 11,557 bits.
-Its cell area has not been measured with ``make area`` or ``make synth``, so the tables above still describe release 1.0.
+With the records of the group checkpoints added, the synthesized scalar build has 12,477 bits (``make synth``, ``synth.scalar``).
+Its cell area by unit has not been measured with ``make area``, so the tables above still describe release 1.0.
 
 The integer unit alone was mapped onto the ASAP7 RVT cells of the slow corner with plain Yosys (``synth -flatten``, ``dfflibmap``, ``abc``) outside the flow, before and after the change.
 It shrank from 2,596 µm² (25,528 cells, 626 flip-flop bits) to 1,850 µm² (18,523 cells, 431 bits), by 29%.
