@@ -3,6 +3,7 @@
 Gorget-RAT is a register rename unit for a six-wide RV64GCV out-of-order core.
 It renames up to six micro-ops per cycle into separate integer and floating-point domains, eliminates register moves within a domain, keeps eight branch checkpoints shared by both domains, recovers branches without a checkpoint by walking the reorder buffer, and reclaims up to eight retirements per cycle.
 It is written in SystemVerilog for one core clock of 320 MHz on ASAP7.
+The repository also holds the second block of the project, the issue scheduler `grt_sched`, which is usable on its own and is described [below](#issue-scheduler).
 
 ```
               decode group (6 micro-ops, valid/ready, take mask)
@@ -36,10 +37,10 @@ It is written in SystemVerilog for one core clock of 320 MHz on ASAP7.
 | In-group RAW and WAW resolution, last-departed register across groups and stalls | built |
 | Free lists with 6 pops and 8 pushes per cycle, per-domain stall status | built |
 | Ready bits with 6 wakeups per domain per cycle | built |
-| Eight checkpoints, up to three per group, restore of both domains in one cycle | built |
+| Eight group checkpoints (the map after the group and the old tags of its later slots), up to three per group, restore of both domains in one cycle | built |
 | Exception flush from the committed maps | built |
 | Cross-domain moves and conversions flagged for the crossing path | built |
-| Move elimination of mv and fmv.d with 2-bit sharer counts and a 16-entry queue per domain | built |
+| Move elimination of mv and fmv.d with 2-bit sharer counts kept in a table of shared tags (23 integer and 24 FP entries) and a 16-entry queue per domain | built |
 | Walk recovery for branches renamed without a checkpoint, eight entries per cycle | built |
 | Vector build (third domain, four sources) | built; every top-level test, `random_vector` and the Spike replays run on it in `make test` (`tbv.*`, `replayv.*`) |
 
@@ -52,13 +53,17 @@ Software sees no register of this block, so there is no register header.
 | Path | Contents |
 |---|---|
 | `rtl/` | RTL, file lists `grt_scalar.f` and `grt_vector.f`, bound checkers in `rtl/checkers/` listed in `grt_checkers.f`, lint waivers in `grt_lint.vlt` |
+| `rtl/sched/` | RTL of the issue scheduler, its file list `grt_sched.f`, bound checkers in `rtl/sched/checkers/` listed in `grt_sched_checkers.f`, lint waivers |
 | `dv/tb/` | top-level testbench with behavioral decoder, dispatch and reorder buffer, execution units, branch unit and reference model |
 | `dv/unit/` | unit testbenches of the free list, move elimination and the ready bits |
-| `dv/mutants/` | table of deliberate test bugs |
+| `dv/sched/` | top-level testbench of the issue scheduler with its neighbors and reference model |
+| `dv/sched_unit/` | unit testbenches of the issue queue and of the wakeup and load-shadow units |
+| `dv/model/` | Murphi models of the scheduler's load replay rules (`make model`) |
+| `dv/mutants/` | tables of deliberate test bugs, `mutants.tsv` for the rename block and `sched_mutants.tsv` for the scheduler |
 | `dv/grt_coverage.vlt` | coverage exclusions, each with its reason |
 | `dv/gls/` | gate-level testbench of the synthesized netlist, its wrapper and port widths |
 | `dv/formal/` | formal harness, SymbiYosys tasks, proof script and the random simulation of the harness |
-| `doc/` | specification, design review, formal proofs and area breakdown |
+| `doc/` | specifications (`interface.rst` for the rename block, `scheduler.rst` for the scheduler), design review, replay models, formal proofs and area breakdown |
 | `syn/` | Yosys script for elaboration checks, flow settings (`config.mk`), timing constraints and the static timing script |
 | `scripts/` | check runner and summary, mutant scripts, the Spike trace converter, and the coverage, area and layout report scripts |
 
@@ -123,29 +128,90 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cycles from a redirect with a checkpoint to the first correct-path group taken | at most 2 | 1 | `make test` (`tb.perf_redirect`) |
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
 | Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
-| Flip-flop bits from the Yosys stat report of the ASAP7 netlist | at most 14,000 | 11,872 | `make synth` (`synth.scalar`) |
-| Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 546 ps | `make synth` (`sta.scalar`) |
-| Flip-flop bits of the vector build, from the same stat report of its netlist | at most 18,000 | 15,706 | `make synth` (`synth.vector`) |
-| Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | 394 ps | `make synth` (`sta.vector`) |
-| Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit, in each build | scalar 99.7% (320/321), vector 99.7% (325/326), every unit at least 97.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
-| Branch points of the RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 97.3% (179/184), vector 97.3% (179/184), every unit at least 93.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
+| Flip-flop bits from the Yosys stat report of the ASAP7 netlist | at most 14,000 | 12,477 (release 1.0: 11,872) | `make synth` (`synth.scalar`), see below |
+| Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 520.9 ps, on the decode handshake (release 1.0: 546 ps) | `make sta` (`sta.scalar`) |
+| Cell area of the flat scalar netlist | least | 20,241 µm² in 171,948 cells (release 1.0: 24,704 µm² in 216,171 cells) | `make synth` (`synth.scalar`) |
+| Flip-flop bits of the vector build, from the same stat report of its netlist | at most 18,000 | not measured on the area revision (release 1.0: 15,706) | `make synth` (`synth.vector`) |
+| Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | not measured on the area revision (release 1.0: 394 ps) | `make synth` (`sta.vector`) |
+| Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit, in each build | scalar 99.7% (328/329), vector 99.7% (333/334), every unit at least 97.9% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
+| Branch points of the RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 97.5% (193/198), vector 97.5% (193/198), every unit at least 93.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
 | Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 5, 6 and 6 cycles in the narrow formal configuration (`GRT_NARROW`, 5-entry window), which reaches one restore and no walk. A walk after its full window ends in cycle 12 at the earliest (`formal.walk_reach`, `formal.walk_late`). Not met: of the seven k-induction groups of the unbounded proof (`make formal-deep`), `pipeline`, `checkpoints` and `stage2` pass, `maps`, `free_list` and `invariants` did not finish within 45 minutes, and `sharers` has no result | `make formal`, `make formal-deep` |
-| Deliberate test bugs caught | all, at most two waived with a reason | 31 of 32 killed, 1 waived as equivalent | `make mutants` |
-| Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 25.2 minutes (1,513 s), 271 passed, 0 failed | `bash .ci/run` (`make ci`) |
-| Layout at the small sizes: nets routed, router DRC violations | every net, none | 52,695 of 52,695, 0 | `make pnr` (`pnr.report`) |
-| Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 11.9 ps (decode handshake) and 564.8 ps, no negative slack | `make pnr` (`pnr.report`) |
-| Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 85.7 ps and 38.7 ps | `make pnr` (`pnr.report`) |
-| Layout at the small sizes: cells, area, utilization | none | 53,866 cells, 5,832 µm², 48.9% | `make pnr` (`pnr.report`) |
-| Netlist from unknown values in Icarus: control outputs known from reset release | every bit, every cycle | known in both runs | `make gls` (`gls.reset`) |
-| Netlist passes a top-level test | one test | `random_mix` at full length passes on the Liberty functions of the cells | `make gls` (`gls.random_mix`) |
+| Deliberate test bugs caught | all, at most two waived with a reason | 33 of 34 killed, 1 waived as equivalent | `make mutants` (`mutants.tsv`) |
+| Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 40.1 minutes (2,408 s), 395 passed, 6 failed, on a machine partly shared with other builds. Not met. The six failures were scheduler mutant rows: three that do not build have left the table, one now names the memory-queue test that exercises its line, and two are waived. The new and changed rows were run again alone and are killed | `bash .ci/run` (`make ci`) |
+| Layout at the small sizes: nets routed, router DRC violations | every net, none | 52,695 of 52,695, 0, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 11.9 ps (decode handshake) and 564.8 ps, no negative slack, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 85.7 ps and 38.7 ps, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: cells, area, utilization | none | 53,866 cells, 5,832 µm², 48.9%, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
+| Netlist from unknown values in Icarus: control outputs known from reset release | every bit, every cycle | known in both runs, release 1.0, not repeated on the area revision | `make gls` (`gls.reset`) |
+| Netlist passes a top-level test | one test | `random_mix` at full length passes on the Liberty functions of the cells, release 1.0, not repeated on the area revision | `make gls` (`gls.random_mix`) |
 
+The synthesis of the area revision ran on a machine shared with other builds, and its `synth.scalar` check stopped at its 3,600 s limit after the flow had written the netlist and the stat report. The flip-flop bits were counted from that report by the rule of `synth-run`, and `make sta` timed the netlist (`sta.scalar` passed, every stage at or above 520.9 ps). The vector build's synthesis stopped at the same limit inside ABC, so it has no figure for the revision.
 The timing figures of `make synth` come from the full-size netlist with ideal clocks and no wire parasitics.
 The layout figures come from the small sizes after routing, with propagated clocks and the extracted parasitics.
 The flip-flop count is read from the flow's stat report `build/orfs/reports/asap7/grt_rename/base/synth_stat.txt`, and the timing report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
 The vector build's reports are `build/orfs/reports/asap7/grt_rename/vector/synth_stat.txt` and `build/sta/grt_rename_vector_sta.rpt`.
 The synthesis timing run prints the hold slack at the fast corner (BC) too, but only the layout check decides on it.
 The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`, and in the vector build through the FP and vector lookup counts to the same output.
+
+## Issue scheduler
+
+`grt_sched` takes renamed micro-ops from dispatch, six per cycle, holds them in eight issue queues and issues at most one micro-op per execution port per cycle.
+Wakeups are timed by the producer's latency, loads wake their dependents on the assumption that they hit, and a miss or retry cancels every micro-op issued on that assumption, which then issues again from its queue.
+Every broadcast waits in a three-stage delay line until the loads it depends on have resolved, and only then leaves as a confirmed wakeup on `sched_rename_wakeup_dl`, which feeds the rename block's wakeup input.
+The block has its own package `grt_sched_pkg` and uses no RTL of the rename block.
+Its specification is [doc/scheduler.rst](doc/scheduler.rst).
+
+```
+   dispatch group (6 micro-ops) --> grt_sched_dispatch: arrival match against broadcasts and
+                                    delay line, 3-group skid buffer, queue choice, 2 writes/queue
+                                         |
+        +-------+-------+-------+--------+-------+-------+-------+
+        v       v       v       v        v       v       v       v
+      ALU0    ALU1    ALU2    ALU3     MEM0    MEM1     FP0     FP1     grt_iq x 8, 16 entries,
+        |       |       |       |        |       |       |       |      age-matrix select
+        +-------+-------+---+---+--------+---+---+-------+-------+
+                            |                |
+       grt_sched_wake: writeback reservations, broadcast timing,      grt_sched_load: shadow
+       divider records, delay line --> sched_rename_wakeup_dl          slots, status, cancel and
+                                                                       confirm masks, fills
+```
+
+| Feature | State |
+|---|---|
+| Six-wide dispatch with ready one cycle ahead, three-group skid buffer, in-order queue writes, two writes per queue per cycle, balanced queue choice | built |
+| Eight queues of 16 entries (ALU0 to ALU3, MEM0, MEM1, FP0, FP1), oldest-ready select by age matrix, per-class eligibility | built |
+| Latency-timed broadcasts on six writeback ports per domain, writeback-slot reservations, divider notices | built |
+| Load-hit speculation with 12 shadow slots, miss, retry, fills shared by several loads, cancel and confirm masks | built |
+| Confirmed wakeups after a three-cycle delay line, six per domain | built |
+| Redirect by reorder-buffer age, flush at the excepting micro-op | built |
+| Vector build (queues VEC and VMEM) | not built |
+| Pairing test with the rename block | not built |
+
+`make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`).
+`make lint` and `make elab` include the scheduler as the build `sched`, and `make mutants` runs its own table.
+`make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
+
+| Measure | Target | Result | Measured by |
+|---|---|---|---|
+| Issues per cycle on a saturating stream of independent micro-ops over the eight ports, six dispatched per cycle | none | 4.78 | `make test` (`sched.perf_issue`) |
+| Single-cycle dependents selected in the cycle after their producer | every link of a chain | every link of a 64-long chain; 0.768 of the links in a mixed stream of interleaved chains, where the others lose the select to an older eligible micro-op of their queue | `make test` (`sched.dir_alu_chain`, `sched.perf_chain`) |
+| Cycles from a load's select to its dependent's select on a hit | 4 | 4 in every directed case; in a load-heavy random stream at least 4, exactly 4 for 2,698 of 3,574 dependents, mean 5.99 | `make test` (`sched.dir_load_hit`, `sched.perf_load`) |
+| Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
+| Flip-flop bits and worst slack per stage at 320 MHz | about 14,400 bits, no negative slack | not measured: `make synth-sched` stopped at its time limit inside ABC on a loaded machine, and a second run was stopped unfinished | `make synth-sched` |
+| Deliberate test bugs caught | all 30, at most two waived with a reason | 28 of 30 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
+
+## Area revision
+
+The area revision changes the two structures that took about a fifth of the block each in release 1.0, and keeps every port, rule and target of the specification.
+
+- Move elimination keeps its committed sharer counts in a table of shared tags per domain (valid, tag, 2-bit count), 23 integer and 24 FP entries, instead of a count for every tag. Retirement writes each distinct tag of its group once, from the closed-form sums of the release decision (DR-20, DR-21).
+- Every checkpoint of a group stores the map after the whole group and the old tags of the group's slots after its branch. A restore copies the map and writes the old tags back through the walk write ports in the redirect cycle, so resume stays at one cycle (DR-22).
+- Rename slots, walk entries and restore records share eight speculative write ports per map instead of fourteen.
+
+Every test of release 1.0 passes on the revised block, with seven new directed tests of the table and the group checkpoints. Counted from the RTL, the table saves 315 flip-flop bits and the checkpoint records add 1,120 in the scalar build.
+The synthesized scalar netlist has 12,477 flip-flop bits and 20,241 µm² of cells, against 11,872 bits and 24,704 µm² in release 1.0, which is 18% less area (`make synth`, `synth.scalar`), and its worst setup slack at WC before placement is 520.9 ps (`make sta`, `sta.scalar`).
+The revision has not yet been synthesized in the vector build, laid out (`make pnr`) or run at gate level (`make gls`), and [doc/area.rst](doc/area.rst) still gives the breakdown by unit of release 1.0.
 
 ## Release 1.0
 
@@ -167,12 +233,17 @@ The release has the following limits, each described under known issues:
 | Issue | Reason |
 |---|---|
 | No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
-| Layout only at the small sizes | The full-size block is timed only before placement. The paths that scale with the register count (the 224:1 reads, the tag decoders of the ready bits and sharer counts) are longer at full size than in the layout, where they have 16 tags. Its setup slack at WC is 11.9 ps, on the decode handshake. The last `make pnr` was killed by the out-of-memory handler in detailed routing while other builds shared the machine, and was resumed from global routing with the same settings. |
+| Layout only at the small sizes | The full-size block is timed only before placement. The paths that scale with the register count (the 224:1 reads, the tag decoders of the ready bits) are longer at full size than in the layout, where they have 16 tags. Its setup slack at WC is 11.9 ps, on the decode handshake. The last `make pnr` was killed by the out-of-memory handler in detailed routing while other builds shared the machine, and was resumed from global routing with the same settings. The layout figures are those of release 1.0. The area revision has not been laid out: the layout run of release 1.0 started with this work was stopped in detailed routing to free the machine, and `make gls` has not been run on the revised netlist either. |
 | Cover point `c_wakeup_alloc` is hit only by a unit test | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The `busy.*` unit tests of `grt_busy` hit it. |
 | Formal proofs are shallow | `make formal` proves its three invariants only by bounded model checking to 5, 6 and 6 cycles from reset, in the narrow formal configuration (`GRT_NARROW`), because the solver time grows steeply with depth. A walk after a full window of that configuration ends in cycle 12 at the earliest, so a bounded proof that contains it needs 13 cycles. The unbounded proof by k-induction of `make formal-deep` adds strengthening invariants and is split into seven groups. `pipeline`, `checkpoints` and `stage2` pass, but `maps`, `free_list` and `invariants` did not finish within 45 minutes each, and `sharers` failed its induction step once on an unreachable S2 group and has no result since the lemma was strengthened. These four groups are listed in `KNOWN_ISSUES` together with the 13-cycle bounded proof. The invariants and every strengthening invariant run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job took 44 s to 192 s of wall time with four jobs at a load average of about 30, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
-| Netlist size | The scalar netlist of `make synth` has 216,171 cells (24,704 µm²). The sharer counts of move elimination and the checkpoint maps each take about a fifth of it, and [doc/area.rst](doc/area.rst) lists the measured breakdown (`make area`) and the ways to reduce it. None of them is made in this release. |
+| Netlist size | The scalar netlist of `make synth` has 171,948 cells (20,241 µm²) after the area revision. [doc/area.rst](doc/area.rst) still gives the breakdown by unit and structure of release 1.0 and lists further savings, and `make area` has not been run on the revision. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
+| Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
+| Scheduler vector build and pairing test not built | The scheduler has no vector build yet, and no test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator. |
+| Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
+| Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
+| Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
