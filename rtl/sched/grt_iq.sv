@@ -155,54 +155,18 @@ module grt_iq
   logic             [EntryCountBits-1:0]                 free_count_q;
 
   // ---------------------------------------------------------------------------
-  // Wakeup and masks
-
-  // Wake a source that is not ready, then apply the masks of the cycle
-  // A ready source never matches again, because its producer broadcasts once per issue and a
-  // replay of the producer follows a cancel that has already cleared this source.
-  function automatic source_t snoop_source(source_t source, grt_sched_domain_e domain,
-                                           grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast,
-                                           grt_spec_t cancel, grt_spec_t confirm);
-    source_t     next;
-    logic        hit;
-    grt_spec_t   hit_spec;
-    int unsigned bus_domain;
-    next       = source;
-    hit        = 1'b0;
-    hit_spec   = '0;
-    bus_domain = (domain == GRT_SCHED_FP) ? 1 : 0;
-    for (int unsigned w = 0; w < WbPorts; w++) begin
-      if (bcast[bus_domain][w].valid && bcast[bus_domain][w].tag == source.tag) begin
-        hit = 1'b1;
-        hit_spec |= bcast[bus_domain][w].spec;
-      end
-    end
-    if (!source.ready && hit) begin
-      next.ready = 1'b1;
-      next.spec  = hit_spec;
-    end
-    if (|(next.spec & cancel)) begin
-      next.ready = 1'b0;
-      next.spec  = '0;
-    end else begin
-      next.spec = next.spec & ~confirm;
-    end
-    return next;
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Writes
 
-  logic          [QueueWrites-1:0] write_accept_qw;
-  fixed_t        [QueueWrites-1:0] write_fixed_qw;
-  source_group_t [QueueWrites-1:0] write_source_qw;
-  logic          [QueueWrites-1:0] write_data_fp_qw;
-  logic          [ NumEntries-1:0] entry_free_qw;
-  logic          [ NumEntries-1:0] entry_first_free_qw;
-  logic          [ NumEntries-1:0] entry_last_free_qw;
-  logic          [ NumEntries-1:0] entry_write_first_qw;
-  logic          [ NumEntries-1:0] entry_write_second_qw;
-  logic          [ NumEntries-1:0] entry_write_qw;
+  logic             [   QueueWrites-1:0]                 write_accept_qw;
+  fixed_t           [   QueueWrites-1:0]                 write_fixed_qw;
+  source_group_t    [   QueueWrites-1:0]                 write_source_qw;
+  logic             [   QueueWrites-1:0]                 write_data_fp_qw;
+  logic             [    NumEntries-1:0]                 entry_free_qw;
+  logic             [    NumEntries-1:0]                 entry_first_free_qw;
+  logic             [    NumEntries-1:0]                 entry_last_free_qw;
+  logic             [    NumEntries-1:0]                 entry_write_first_qw;
+  logic             [    NumEntries-1:0]                 entry_write_second_qw;
+  logic             [    NumEntries-1:0]                 entry_write_qw;
 
   // Drop writes of squashed micro-ops
   always_comb begin
@@ -482,9 +446,19 @@ module grt_iq
     for (int unsigned i = 0; i < NumEntries; i++) begin
       for (int unsigned s = 0; s < EntrySources; s++) begin
         grt_sched_domain_e domain;
+        grt_entry_src_t    held;
+        grt_entry_src_t    woken;
         domain = source_domain(s, entry_data_fp_q[i]);
-        entry_source_snoop[i][s] = snoop_source(entry_source_q[i][s], domain, wake_iq_bcast_bc,
-                                                load_iq_cancel_cm, load_iq_confirm_cm);
+        held.valid = entry_source_q[i][s].valid;
+        held.domain = domain;
+        held.tag = entry_source_q[i][s].tag;
+        held.ready = entry_source_q[i][s].ready;
+        held.spec = entry_source_q[i][s].spec;
+        woken = snoop_source(held, wake_iq_bcast_bc, load_iq_cancel_cm, load_iq_confirm_cm);
+        entry_source_snoop[i][s].valid = woken.valid;
+        entry_source_snoop[i][s].tag = woken.tag;
+        entry_source_snoop[i][s].ready = woken.ready;
+        entry_source_snoop[i][s].spec = woken.spec;
       end
     end
   end

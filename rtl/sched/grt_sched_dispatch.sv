@@ -27,66 +27,6 @@ module grt_sched_dispatch
   typedef grt_entry_t [DispatchWidth-1:0] group_entry_t;
   typedef logic [SkidCountBits-1:0] skid_count_t;
 
-  // Tag match of one source against the broadcasts of one cycle
-  function automatic logic bcast_hit(grt_sched_domain_e domain_sel, grt_sched_tag_t tag,
-                                     grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast);
-    logic hit;
-    hit = 1'b0;
-    for (int domain = 0; domain < NumDomains; domain++) begin
-      for (int wb = 0; wb < WbPorts; wb++) begin
-        hit |= domain_sel == grt_sched_domain_e'(domain) && bcast[domain][wb].valid
-            && bcast[domain][wb].tag == tag;
-      end
-    end
-    return hit;
-  endfunction
-
-  // Vector of the broadcasts that match one source
-  function automatic grt_spec_t bcast_spec(grt_sched_domain_e domain_sel, grt_sched_tag_t tag,
-                                           grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast);
-    grt_spec_t spec;
-    spec = '0;
-    for (int domain = 0; domain < NumDomains; domain++) begin
-      for (int wb = 0; wb < WbPorts; wb++) begin
-        if (domain_sel == grt_sched_domain_e'(domain) && bcast[domain][wb].valid
-            && bcast[domain][wb].tag == tag) begin
-          spec |= bcast[domain][wb].spec;
-        end
-      end
-    end
-    return spec;
-  endfunction
-
-  // Cancel and confirm of this cycle on one source
-  function automatic grt_entry_src_t apply_masks(grt_entry_src_t src, grt_spec_t cancel,
-                                                 grt_spec_t confirm);
-    grt_entry_src_t result;
-    result = src;
-    if (!src.valid) begin
-      result.ready = 1'b1;
-      result.spec  = '0;
-    end else if ((src.spec & cancel) != '0) begin
-      result.ready = 1'b0;
-      result.spec  = '0;
-    end else begin
-      result.spec = src.spec & ~confirm;
-    end
-    return result;
-  endfunction
-
-  // Wakeup of one buffered source by this cycle's broadcasts
-  function automatic grt_entry_src_t snoop_source(grt_entry_src_t src,
-                                                  grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast,
-                                                  grt_spec_t cancel, grt_spec_t confirm);
-    grt_entry_src_t result;
-    result = src;
-    if (src.valid && !src.ready && bcast_hit(src.domain, src.tag, bcast)) begin
-      result.ready = 1'b1;
-      result.spec  = bcast_spec(src.domain, src.tag, bcast);
-    end
-    return apply_masks(result, cancel, confirm);
-  endfunction
-
   // Queue with the most free entries among a set, the lowest on a tie
   function automatic grt_queue_mask_t most_free(grt_queue_mask_t queues,
                                                 grt_entry_count_t [NumQueues-1:0] free);

@@ -237,8 +237,8 @@ package grt_sched_pkg;
 
   // True when a micro-op is dropped by the redirect or flush of this cycle
   function automatic logic squashed(grt_rob_t rob, grt_squash_t squash);
-    return (squash.redirect.valid && rob_younger(rob, squash.redirect.rob))
-        || (squash.flush.valid && (rob == squash.flush.rob || rob_younger(rob, squash.flush.rob)));
+    return (squash.redirect.valid && rob_younger(rob, squash.redirect.rob)) ||
+        (squash.flush.valid && (rob == squash.flush.rob || rob_younger(rob, squash.flush.rob)));
   endfunction
 
   // Queues that may take a class
@@ -297,6 +297,68 @@ package grt_sched_pkg;
       GRT_PORT_F1: return (op_class == GRT_CLASS_FDIV) ? 5 : 1;
       default:     return 0;
     endcase
+  endfunction
+
+  // Tag match of one source against the broadcasts of one cycle
+  function automatic logic bcast_hit(grt_sched_domain_e domain_sel, grt_sched_tag_t tag,
+                                     grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast);
+    logic hit;
+    hit = 1'b0;
+    for (int domain = 0; domain < NumDomains; domain++) begin
+      for (int wb = 0; wb < WbPorts; wb++) begin
+        hit |= domain_sel == grt_sched_domain_e'(domain) && bcast[domain][wb].valid
+            && bcast[domain][wb].tag == tag;
+      end
+    end
+    return hit;
+  endfunction
+
+  // Vector of the broadcasts that match one source
+  function automatic grt_spec_t bcast_spec(grt_sched_domain_e domain_sel, grt_sched_tag_t tag,
+                                           grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast);
+    grt_spec_t spec;
+    spec = '0;
+    for (int domain = 0; domain < NumDomains; domain++) begin
+      for (int wb = 0; wb < WbPorts; wb++) begin
+        if (domain_sel == grt_sched_domain_e'(domain) && bcast[domain][wb].valid
+            && bcast[domain][wb].tag == tag) begin
+          spec |= bcast[domain][wb].spec;
+        end
+      end
+    end
+    return spec;
+  endfunction
+
+  // Cancel and confirm of this cycle on one source
+  function automatic grt_entry_src_t apply_masks(grt_entry_src_t src, grt_spec_t cancel,
+                                                 grt_spec_t confirm);
+    grt_entry_src_t result;
+    result = src;
+    if (!src.valid) begin
+      result.ready = 1'b1;
+      result.spec  = '0;
+    end else if ((src.spec & cancel) != '0) begin
+      result.ready = 1'b0;
+      result.spec  = '0;
+    end else begin
+      result.spec = src.spec & ~confirm;
+    end
+    return result;
+  endfunction
+
+  // Wake a held source on a matching broadcast, then apply the masks of the cycle
+  // The skid buffer and the queues hold sources by this rule. A ready source never matches again,
+  // because a replay of its producer follows a cancel that has already cleared it.
+  function automatic grt_entry_src_t snoop_source(grt_entry_src_t src,
+                                                  grt_bcast_t [NumDomains-1:0][WbPorts-1:0] bcast,
+                                                  grt_spec_t cancel, grt_spec_t confirm);
+    grt_entry_src_t result;
+    result = src;
+    if (src.valid && !src.ready && bcast_hit(src.domain, src.tag, bcast)) begin
+      result.ready = 1'b1;
+      result.spec  = bcast_spec(src.domain, src.tag, bcast);
+    end
+    return apply_masks(result, cancel, confirm);
   endfunction
 
 endpackage
