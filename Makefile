@@ -98,7 +98,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
 .PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls
-.PHONY: area area-run area-report
+.PHONY: area area-report
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-iq build-formal_sim
 .PHONY: build-sched_tb synth-run synth-sched sta sta-check sta-run
@@ -281,7 +281,12 @@ elab-%:
 
 # Synthesis through the OpenROAD flow scripts
 # The scalar build is the flow's base variant and the vector build its vector variant, each with
-# its own flip-flop limit and timing report. Both builds synthesize at once.
+# its own flip-flop limit and timing report. The builds synthesize one after the other, because
+# each can take several GB.
+# Every module is kept (SYNTH_HIERARCHICAL=1, SYNTH_MINIMUM_KEEP_SIZE=0), so that ABC maps each
+# module on its own. A flat netlist of the scalar build is about 170,000 cells in one ABC run,
+# which did not finish within the 3,600 s limit. The kept modules cost area at their boundaries,
+# so the area of make synth is that of the hierarchical netlist, and make area reads the same one.
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_BUILDS ?= scalar vector
 SYNTH_BUILD ?= scalar
@@ -306,7 +311,8 @@ STA_STAGES = $(or $($(SYNTH_BUILD)_STA_STAGES),S1 S2 retirement recovery handsha
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk
 flow_dir = build/orfs/$(1)/asap7/$(or $(3),grt_rename)/$(2)
 SCALAR_NETLIST := $(call flow_dir,results,base)/1_2_yosys.v
-ORFS = $(FLOW_MAKE) FLOW_VARIANT=$($(SYNTH_BUILD)_VARIANT)
+SYNTH_KEEP := SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+ORFS = $(FLOW_MAKE) FLOW_VARIANT=$($(SYNTH_BUILD)_VARIANT) $(SYNTH_KEEP)
 ORFS_REPORTS = $(call flow_dir,reports,$($(SYNTH_BUILD)_VARIANT),$(SYNTH_DESIGN))
 ORFS_RESULTS = $(call flow_dir,results,$($(SYNTH_BUILD)_VARIANT),$(SYNTH_DESIGN))
 SYNTH_STAT = $(ORFS_REPORTS)/synth_stat.txt
@@ -314,7 +320,7 @@ FF_LIMIT = $($(SYNTH_BUILD)_FF_LIMIT)
 
 synth:
 	@rm -rf build/results/synth
-	@$(SUBMAKE) -j2 -Otarget $(SYNTH_BUILDS:%=synth-check.%)
+	@$(SUBMAKE) -j1 $(SYNTH_BUILDS:%=synth-check.%)
 	@$(SUMMARY) synth $(SUMMARY_END)
 
 synth-sched:
@@ -327,18 +333,26 @@ synth-check.%:
 
 # Synthesize from scratch, so that a changed config.mk takes effect
 # Sum every flip-flop cell of the stat report, a multi-bit cell (H2V2, V2) by its bits, and fail
-# past the limit or on a cell left unmapped.
+# past the limit or on a cell left unmapped. The design hierarchy section of the report counts
+# the cells of every module with its instances, and a flat netlist has only the top module's section.
 # Run the flow's synthesis with one job, because its rule for the netlist and the SDC names both
 # files, so parallel jobs start two syntheses that overwrite each other's files.
+FF_COUNT := /^=== / { section = ($$2 == "design" ? "hier" : ($$2 == top ? "top" : "")); cells = 0 } \
+  section && $$1 ~ /^[0-9]+$$/ { type = $$NF; \
+    if (type == "cells") { cells = 1; seen[section] = 1; next } \
+    if (type == "submodules") { cells = 0; next } \
+    if (!cells) next; \
+    generic[section] += type ~ /^\$$/; n = 1; \
+    if (match(type, /V[0-9]+X/)) n = substr(type, RSTART + 1, RLENGTH - 2); \
+    if (match(type, /H[0-9]+V/)) n *= substr(type, RSTART + 1, RLENGTH - 2); \
+    if (type ~ /^(DFF|SDF)/) bits[section] += $$1 * n } \
+  END { section = seen["hier"] ? "hier" : "top"; \
+    if (seen[section] && !generic[section]) print bits[section] + 0 }
+
 synth-run:
 	$(ORFS) clean_synth
 	$(ORFS) -j1 synth
-	@bits=$$(awk '/^=== / { top = ($$2 == "$(SYNTH_DESIGN)") } \
-	  top && $$1 ~ /^[0-9]+$$/ { cell = $$NF; n = 1; seen += cell == "cells"; generic += cell ~ /^\$$/; \
-	    if (match(cell, /V[0-9]+X/)) n = substr(cell, RSTART + 1, RLENGTH - 2); \
-	    if (match(cell, /H[0-9]+V/)) n *= substr(cell, RSTART + 1, RLENGTH - 2); \
-	    if (cell ~ /^(DFF|SDF)/) count += $$1 * n } \
-	  END { if (seen && !generic) print count + 0 }' $(SYNTH_STAT)); \
+	@bits=$$(awk -v top=$(SYNTH_DESIGN) '$(FF_COUNT)' $(SYNTH_STAT)); \
 	if [ -z "$$bits" ]; then echo "flip-flop bits: not parsed from $(SYNTH_STAT)"; exit 1; fi; \
 	echo "flip-flop bits: $$bits (limit $(FF_LIMIT))"; \
 	[ "$$bits" -le $(FF_LIMIT) ]
@@ -374,27 +388,20 @@ pnr-run:
 	$(PNR_ORFS) -j1 finish
 
 # Area by unit and structure, outside CI
-# The scalar build is synthesized again with every module kept (the flow's hier variant), and
-# grt_area.py sums each instance and shares its cells out to the registers and output ports they
-# feed. The flat netlist of make synth is shared out the same way, so it must be current.
-AREA_ORFS = $(FLOW_MAKE) FLOW_VARIANT=hier SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
-AREA_HIER_NETLIST := $(call flow_dir,results,hier)/1_2_yosys.v
-
+# grt_area.py reads the netlist of make synth, in which every module is kept, sums each instance
+# and shares its cells out to the registers and output ports they feed. A netlist older than the
+# RTL fails the check, so you must run make synth SYNTH_BUILDS=scalar again after every RTL change.
 area:
 	@rm -rf build/results/area
-	@$(CHECK) area area.synth --timeout 3600 -- $(SUBMAKE) area-run
-	@$(CHECK) area area.hier -- $(SUBMAKE) AREA_NETLIST=$(AREA_HIER_NETLIST) AREA_REPORT=build/area/hier.txt area-report
-	@$(CHECK) area area.flat -- $(SUBMAKE) AREA_NETLIST=$(SCALAR_NETLIST) AREA_REPORT=build/area/flat.txt area-report
+	@$(CHECK) area area.hier -- $(SUBMAKE) AREA_NETLIST=$(SCALAR_NETLIST) AREA_REPORT=build/area/hier.txt area-report
 	@sed -n '/^total area/p; /^== units/,/^$$/p' build/area/hier.txt 2>/dev/null || echo "unit table: not found"
 	@$(SUMMARY) area
 
-area-run:
-	$(AREA_ORFS) clean_synth
-	$(AREA_ORFS) -j1 synth
-
 area-report:
 	@test -s $(AREA_NETLIST) || { echo "no netlist $(AREA_NETLIST), run make synth SYNTH_BUILDS=scalar first"; exit 1; }
-	@libs=$$($(AREA_ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	@newer=$$(find rtl -newer $(AREA_NETLIST) -type f | head -n 5); \
+	if [ -n "$$newer" ]; then echo "RTL newer than $(AREA_NETLIST):" $$newer; exit 1; fi
+	@libs=$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
 	if [ -z "$$libs" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
 	$(PYTHON) scripts/grt_area.py $(AREA_NETLIST) $(AREA_REPORT) --libs "$$libs"
 

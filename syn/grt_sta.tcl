@@ -1,35 +1,8 @@
 # Static timing of the synthesized netlist
 
-# Read both corners
-define_corners WC BC
-foreach lib $::env(WC_LIB_FILES) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(BC_LIB_FILES) {
-  read_liberty -corner BC $lib
-}
-
-# Read the netlist and the constraints
-read_verilog $::env(STA_NETLIST)
-link_design grt_rename
-set ::grt_before_layout 1
-read_sdc $::env(STA_SDC)
-
-# Pick the pins whose names match a pattern
-proc match_pins {pins pattern} {
-  set matched {}
-  foreach pin $pins {
-    if {[regexp -- $pattern [get_full_name $pin]]} {
-      lappend matched $pin
-    }
-  }
-  return $matched
-}
-
-# Pick the ports whose names match a pattern
-proc match_ports {pattern} {
-  return [match_pins [get_ports *] $pattern]
-}
+# Read the libraries, the netlist and the constraints
+set sta_design grt_rename
+source [file join [file dirname [info script]] grt_sta_setup.tcl]
 
 set clock_pins [all_registers -clock_pins]
 set data_pins [all_registers -data_pins]
@@ -38,11 +11,14 @@ set data_pins [all_registers -data_pins]
 # Yosys names some registers after the wire they drive (source_tag_q appears as
 # map_busy_read_tag_s2), so the lists use the netlist names. A name that matches
 # no register fails the run rather than leaving a stage short.
+# A kept module joins its path with a slash and a flattened one with a dot, so
+# either separator matches.
 proc registers {pins names} {
   global failed
+  set separator {[./]}
   set matched {}
   foreach name $names {
-    set found [match_pins $pins "(^|\\.)[string map {. \\.} $name](\\\[|\\\$)"]
+    set found [match_pins $pins "(^|$separator)[string map [list . $separator] $name](\\\[|\\\$)"]
     if {[llength $found] == 0} {
       puts "no register named $name"
       set failed 1

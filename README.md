@@ -79,6 +79,11 @@ It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` an
 Synthesis and layout are release checks that run outside `make ci`.
 `make synth` synthesizes the scalar and the vector build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on each netlist.
 The scalar build is the flow's base variant and the vector build its `vector` variant, and `make synth SYNTH_BUILDS=vector` runs one build alone.
+The builds synthesize one after the other.
+Synthesis keeps every module of the design (`SYNTH_HIERARCHICAL=1`, `SYNTH_MINIMUM_KEEP_SIZE=0`), so that ABC maps each module on its own.
+The flat netlist of the scalar build is one ABC run of about 170,000 cells, which did not finish within the 3,600 s limit of `synth.scalar`.
+Logic is not optimized across module boundaries, so the hierarchical netlist has more cells than a flat one, and every area figure below names the netlist it was measured on.
+The flip-flop count sums every module with its instances (the design hierarchy section of the stat report), and `make area` reads the same netlist.
 `make sta` repeats only the timing checks on the last netlists.
 `bash .ci/run` installs what is missing and runs the same command.
 Each target can also be run alone.
@@ -103,7 +108,7 @@ These targets run outside `make ci`, because each takes from a quarter of an hou
 | `make synth` | synthesis of both builds at full size and static timing of each netlist, as described above |
 | `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `syn/grt_pnr_check.tcl` |
 | `make gls` | the gate-level checks of the scalar netlist of `make synth` (see [dv/README.rst](dv/README.rst)) |
-| `make area` | a synthesis with the hierarchy kept, and the area of every unit and structure (see [doc/area.rst](doc/area.rst)) |
+| `make area` | the area of every unit and structure of the scalar netlist of `make synth` (see [doc/area.rst](doc/area.rst)) |
 | `make formal-deep` | the k-induction groups of the unbounded formal proof, the bounded proof at the depth of a walk after a full window, and the check that no such walk ends earlier |
 
 The whole block is far past what one layout run on ASAP7 can take (216,171 cells), so `make pnr` lays out the scalar build at the small sizes of `GRT_SMALL` (`FLOW_VARIANT=small`): registers 0 to 7 and 16 tags in each domain.
