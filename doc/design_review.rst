@@ -62,7 +62,7 @@ First review
      - Chained elimination decisions (mv a1, a0 behind addi a0, a0, 1 and so on) put a count read, an add and a compare per slot on the pop-index path, about 5.9 ns.
      - High
      - No decision waits on a tag computed in S2. Fresh roots count zero, map and last-departed roots are looked up from registered tags, and the group decides as one prefix.
-     - decisions checked by ``mvelim.random``; timing by ``make synth`` (``sta.scalar``), S2 worst setup slack 1,203 ps at WC
+     - decisions checked by ``mvelim.random``; timing by ``make sta SYNTH_BUILDS=scalar`` (``sta.scalar``), S2 worst setup slack 352.5 ps at WC in the hierarchical netlist, on the FP elimination decision
    * - DR-10
      - With two checkpoints per group, throughput is 5.45 micro-ops per cycle at 20% branch density, and a search loop with three branches per group renames 3.0 per cycle.
      - High
@@ -77,12 +77,12 @@ First review
      - One-cycle retirement chains eight count updates of one tag after a count read, then compaction and the bank write, about 5.3 ns. Popping the elimination queue one edge before the count rises lets S2 see a count one too low.
      - High
      - Registered inputs, a closed-form release decision and two stages. The first writes committed maps and counts and pops the queue on one edge, the second pushes.
-     - ``mvelim.retire_mix``, ``dir_elim_retire_release``; timing by ``make synth`` (``sta.scalar``), retirement worst setup slack 1,292 ps at WC
+     - ``mvelim.retire_mix``, ``dir_elim_retire_release``; timing by ``make sta SYNTH_BUILDS=scalar`` (``sta.scalar``), retirement worst setup slack 1,395.6 ps at WC
    * - DR-13
      - In the FP domain S1 holds classification, an 18-operand prefix count, the 18-to-12 crossbar, the map read and a 192:1 ready read, about 3.2 ns.
      - Medium
      - Ready bits are read in S2 from the registered map tags, and the integer domain uses fixed ports.
-     - ``make synth`` (``sta.scalar``), S1 worst setup slack 1,103 ps at WC, and 546 ps from the split decision to ``rename_decode_ready_s1``
+     - ``make sta SYNTH_BUILDS=scalar`` (``sta.scalar``), S1 worst setup slack 1,351.6 ps at WC, and 584.4 ps from the split decision to ``rename_decode_ready_s1``
 
 Second review
 -------------
@@ -165,12 +165,12 @@ The changes of the area revision were reviewed in the same way before they were 
      - 15 shared pairs fill a table of 16 entries. One retirement group releases four shared tags to zero and eliminates four moves onto new tags, so every take must land in an entry that only the closed form of the same cycle frees. That serial path (match, closed form, net count, n-th free entry, write select) is about 3.5 ns.
      - High
      - The table has the bound of shared tags plus ``RetireWidth`` entries (23 integer, 24 FP). Retirement entry *k* takes the free entry of rank *k* among the registered valid bits, in parallel with the closed form, and a free only clears a valid bit.
-     - ``dir_elim_table_full``, ``dir_elim_table_recover``, ``mvelim.table_full``, the occupancy assertion of the move-elimination checker, and ``make sta`` (``sta.scalar``), which gives the retirement stage 1,311.6 ps of setup slack at WC with the table
+     - ``dir_elim_table_full``, ``dir_elim_table_recover``, ``mvelim.table_full``, the occupancy assertion of the move-elimination checker, and ``make sta SYNTH_BUILDS=scalar`` (``sta.scalar``), which gives the retirement stage 1,395.6 ps of setup slack at WC with the table
    * - DR-22
      - beq holds checkpoint k in slot 1 and add x5 in slot 2 maps x5 from tag A to the new tag C. The checkpoint stores the group's map (x5 is C) and the record (x5, A). If the restore copy won over the port writes, as it wins over a walk beat, x5 would stay C after a redirect on k while the free-list head moves back over C, so C would be allocated again while x5 still maps to it. A walk beat in the restore cycle would also compete for the ports.
      - High
      - In a restore cycle the write ports carry the checkpoint's records and the walk beat of that cycle is dropped. The records win over the copy, the oldest slot wins among them and a flush copy wins over both. An assertion checks that no walk entry is valid in a restore cycle.
-     - ``dir_restore_repeat``, ``dir_restore_walk``, ``dir_split_checkpoint``, assertions ``a_restore_copy`` and ``a_restore_no_walk``, and ``make sta`` (``sta.scalar``) for the redirect-to-port path, recovery stage at 909.7 ps of setup slack at WC
+     - ``dir_restore_repeat``, ``dir_restore_walk``, ``dir_split_checkpoint``, assertions ``a_restore_copy`` and ``a_restore_no_walk``, and ``make sta SYNTH_BUILDS=scalar`` (``sta.scalar``) for the redirect-to-port path, recovery stage at 965.4 ps of setup slack at WC
 
 Issue scheduler
 ---------------

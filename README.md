@@ -133,9 +133,10 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cycles from a redirect with a checkpoint to the first correct-path group taken | at most 2 | 1 | `make test` (`tb.perf_redirect`) |
 | Cycles from a flush to the first group taken | as specified (3) | 3 | `make test` (`tb.perf_redirect`) |
 | Cycles from a redirect without a checkpoint to the end of the walk, 255 micro-ops squashed | at most 32 | 32 | `make test` (`tb.perf_walk`) |
-| Flip-flop bits from the Yosys stat report of the ASAP7 netlist | at most 14,000 | 12,477 (release 1.0: 11,872) | `make synth` (`synth.scalar`), see below |
-| Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 520.9 ps, on the decode handshake (release 1.0: 546 ps) | `make sta` (`sta.scalar`) |
-| Cell area of the flat scalar netlist | least | 20,241 µm² in 171,948 cells (release 1.0: 24,704 µm² in 216,171 cells) | `make synth` (`synth.scalar`) |
+| Flip-flop bits from the Yosys stat report of the ASAP7 netlist, every module with its instances | at most 14,000 | 12,854 in the hierarchical netlist (the flat netlist of the same RTL had 12,477, release 1.0 had 11,872) | `make synth SYNTH_BUILDS=scalar` (`synth.scalar`) |
+| Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 352.5 ps in S2, from the S2 group register through the FP elimination decision to the S3 output register. S1 1,351.6 ps, retirement 1,395.6 ps, recovery 965.4 ps, decode handshake 584.4 ps (release 1.0, flat: 546 ps on the handshake) | `make sta SYNTH_BUILDS=scalar` (`sta.scalar`) |
+| Cell area of the scalar netlist | least | 23,117 µm² in 196,979 cells, hierarchical netlist (release 1.0, hierarchical: 29,144 µm² in 259,344 cells). The flat netlist of the same RTL had 20,241 µm² in 171,948 cells, and that of release 1.0 24,704 µm² in 216,171 cells | `make synth SYNTH_BUILDS=scalar` (`synth.scalar`) |
+| Wall time of the scalar synthesis | within the 3,600 s limit of `synth.scalar` | 399 s, and 7 min 15 s for the whole target with its timing check, on a machine shared with other builds | `make synth SYNTH_BUILDS=scalar` (`synth.scalar`) |
 | Flip-flop bits of the vector build, from the same stat report of its netlist | at most 18,000 | not measured on the area revision (release 1.0: 15,706) | `make synth` (`synth.vector`) |
 | Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | not measured on the area revision (release 1.0: 394 ps) | `make synth` (`sta.vector`) |
 | Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit, in each build | scalar 99.7% (328/329), vector 99.7% (333/334), every unit at least 97.9% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
@@ -151,13 +152,16 @@ Every figure below was measured on the scalar build by the make target named wit
 | Netlist from unknown values in Icarus: control outputs known from reset release | every bit, every cycle | known in both runs, release 1.0, not repeated on the area revision | `make gls` (`gls.reset`) |
 | Netlist passes a top-level test | one test | `random_mix` at full length passes on the Liberty functions of the cells, release 1.0, not repeated on the area revision | `make gls` (`gls.random_mix`) |
 
-The synthesis of the area revision ran on a machine shared with other builds, and its `synth.scalar` check stopped at its 3,600 s limit after the flow had written the netlist and the stat report. The flip-flop bits were counted from that report by the rule of `synth-run`, and `make sta` timed the netlist (`sta.scalar` passed, every stage at or above 520.9 ps). The vector build's synthesis stopped at the same limit inside ABC, so it has no figure for the revision.
+The flat synthesis of the area revision stopped at its 3,600 s limit, so `make synth` now keeps every module, as described under [Running the checks](#running-the-checks).
+The flat figures in the table come from that stopped run, whose check failed, and are given only for comparison.
 The timing figures of `make synth` come from the full-size netlist with ideal clocks and no wire parasitics.
 The layout figures come from the small sizes after routing, with propagated clocks and the extracted parasitics.
 The flip-flop count is read from the flow's stat report `build/orfs/reports/asap7/grt_rename/base/synth_stat.txt`, and the timing report `build/sta/grt_rename_sta.rpt` lists the worst paths of each stage.
 The vector build's reports are `build/orfs/reports/asap7/grt_rename/vector/synth_stat.txt` and `build/sta/grt_rename_vector_sta.rpt`.
 The synthesis timing run prints the hold slack at the fast corner (BC) too, but only the layout check decides on it.
-The tightest path runs from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`, and in the vector build through the FP and vector lookup counts to the same output.
+In the hierarchical scalar netlist the tightest path runs from the S2 group register through the FP elimination decision of `grt_mvelim` to the S3 output register.
+The decode handshake, from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`, follows at 584.4 ps.
+In the vector build of release 1.0 the handshake was the tightest path, through the FP and vector lookup counts.
 
 ## Issue scheduler
 
@@ -215,7 +219,8 @@ The area revision changes the two structures that took about a fifth of the bloc
 - Rename slots, walk entries and restore records share eight speculative write ports per map instead of fourteen.
 
 Every test of release 1.0 passes on the revised block, with seven new directed tests of the table and the group checkpoints. Counted from the RTL, the table saves 315 flip-flop bits and the checkpoint records add 1,120 in the scalar build.
-The synthesized scalar netlist has 12,477 flip-flop bits and 20,241 µm² of cells, against 11,872 bits and 24,704 µm² in release 1.0, which is 18% less area (`make synth`, `synth.scalar`), and its worst setup slack at WC before placement is 520.9 ps (`make sta`, `sta.scalar`).
+The hierarchical scalar netlist has 12,854 flip-flop bits and 23,117 µm² of cells, against 12,049 bits and 29,144 µm² in the hierarchical netlist of release 1.0, which is 21% less area (`make synth SYNTH_BUILDS=scalar`, `synth.scalar`).
+Its worst setup slack at WC before placement is 352.5 ps, in S2 (`make sta SYNTH_BUILDS=scalar`, `sta.scalar`).
 The revision has not yet been synthesized in the vector build, laid out (`make pnr`) or run at gate level (`make gls`), and [doc/area.rst](doc/area.rst) still gives the breakdown by unit of release 1.0.
 
 ## Release 1.0
@@ -244,7 +249,7 @@ The release has the following limits, each described under known issues:
 | `make formal` needs a longer time-out under heavy load | Each job took 44 s to 192 s of wall time with four jobs at a load average of about 30, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
-| Netlist size | The scalar netlist of `make synth` has 171,948 cells (20,241 µm²) after the area revision. [doc/area.rst](doc/area.rst) still gives the breakdown by unit and structure of release 1.0 and lists further savings, and `make area` has not been run on the revision. |
+| Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
 | Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
