@@ -136,6 +136,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Flip-flop bits from the Yosys stat report of the ASAP7 netlist, every module with its instances | at most 14,000 | 12,854 in the hierarchical netlist (the flat netlist of the same RTL had 12,477, release 1.0 had 11,872) | `make synth SYNTH_BUILDS=scalar` (`synth.scalar`) |
 | Worst setup slack at 320 MHz, slow corner (WC), before placement | at least 0 ps | 352.5 ps in S2, from the S2 group register through the FP elimination decision to the S3 output register. S1 1,351.6 ps, retirement 1,395.6 ps, recovery 965.4 ps, decode handshake 584.4 ps (release 1.0, flat: 546 ps on the handshake) | `make sta SYNTH_BUILDS=scalar` (`sta.scalar`) |
 | Cell area of the scalar netlist | least | 23,117 µm² in 196,979 cells, hierarchical netlist (release 1.0, hierarchical: 29,144 µm² in 259,344 cells). The flat netlist of the same RTL had 20,241 µm² in 171,948 cells, and that of release 1.0 24,704 µm² in 216,171 cells | `make synth SYNTH_BUILDS=scalar` (`synth.scalar`) |
+| Area of the two revised units in the hierarchical scalar netlist, both domains | less than release 1.0 | rename maps 8,748 µm², move elimination 5,723 µm² (release 1.0: 11,433 and 9,104 µm²) | `make area` (`area.hier`) |
 | Wall time of the scalar synthesis | within the 3,600 s limit of `synth.scalar` | 399 s, and 7 min 15 s for the whole target with its timing check, on a machine shared with other builds | `make synth SYNTH_BUILDS=scalar` (`synth.scalar`) |
 | Flip-flop bits of the vector build, from the same stat report of its netlist | at most 18,000 | not measured on the area revision (release 1.0: 15,706) | `make synth` (`synth.vector`) |
 | Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | not measured on the area revision (release 1.0: 394 ps) | `make synth` (`sta.vector`) |
@@ -221,7 +222,8 @@ The area revision changes the two structures that took about a fifth of the bloc
 Every test of release 1.0 passes on the revised block, with seven new directed tests of the table and the group checkpoints. Counted from the RTL, the table saves 315 flip-flop bits and the checkpoint records add 1,120 in the scalar build.
 The hierarchical scalar netlist has 12,854 flip-flop bits and 23,117 µm² of cells, against 12,049 bits and 29,144 µm² in the hierarchical netlist of release 1.0, which is 21% less area (`make synth SYNTH_BUILDS=scalar`, `synth.scalar`).
 Its worst setup slack at WC before placement is 352.5 ps, in S2 (`make sta SYNTH_BUILDS=scalar`, `sta.scalar`).
-The revision has not yet been synthesized in the vector build, laid out (`make pnr`) or run at gate level (`make gls`), and [doc/area.rst](doc/area.rst) still gives the breakdown by unit of release 1.0.
+[doc/area.rst](doc/area.rst) gives its area by unit and structure beside that of release 1.0 (`make area`, `area.hier`), and lists further savings that are not made.
+The revision has not yet been synthesized in the vector build, laid out (`make pnr`) or run at gate level (`make gls`).
 
 ## Release 1.0
 
