@@ -138,8 +138,10 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cell area of the scalar netlist | least | 23,117 µm² in 196,979 cells, hierarchical netlist (release 1.0, hierarchical: 29,144 µm² in 259,344 cells). The flat netlist of the same RTL had 20,241 µm² in 171,948 cells, and that of release 1.0 24,704 µm² in 216,171 cells | `make synth SYNTH_BUILDS=scalar` (`synth.scalar`) |
 | Area of the two revised units in the hierarchical scalar netlist, both domains | less than release 1.0 | rename maps 8,748 µm², move elimination 5,723 µm² (release 1.0: 11,433 and 9,104 µm²) | `make area` (`area.hier`) |
 | Wall time of the scalar synthesis | within the 3,600 s limit of `synth.scalar` | 399 s, and 7 min 15 s for the whole target with its timing check, on a machine shared with other builds | `make synth SYNTH_BUILDS=scalar` (`synth.scalar`) |
-| Flip-flop bits of the vector build, from the same stat report of its netlist | at most 18,000 | not measured on the area revision (release 1.0: 15,706) | `make synth` (`synth.vector`) |
-| Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | not measured on the area revision (release 1.0: 394 ps) | `make synth` (`sta.vector`) |
+| Flip-flop bits of the vector build, from the same stat report of its netlist | at most 18,000 | 17,263 in the hierarchical netlist (release 1.0, flat: 15,706) | `make synth SYNTH_BUILDS=vector` (`synth.vector`) |
+| Cell area of the vector build | none | 30,804 µm² in 264,469 cells, hierarchical netlist | `make synth SYNTH_BUILDS=vector` (`synth.vector`) |
+| Wall time of the vector synthesis | within the 3,600 s limit of `synth.vector` | 1,020 s, and 18 min 27 s for the whole target with its timing check, on a machine shared with other builds | `make synth SYNTH_BUILDS=vector` (`synth.vector`) |
+| Worst setup slack of the vector build at 320 MHz, slow corner (WC), before placement | at least 0 ps | 317.2 ps in S2, from the S2 group register through the FP elimination decision to the S3 output register. S1 1,185.5 ps, retirement 1,422.9 ps, recovery 903.8 ps, decode handshake 460.8 ps (release 1.0, flat: 394 ps on the handshake) | `make synth SYNTH_BUILDS=vector` (`sta.vector`) |
 | Line points of the RTL covered by the top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit, in each build | scalar 99.7% (328/329), vector 99.7% (333/334), every unit at least 97.9% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
 | Branch points of the RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 97.5% (193/198), vector 97.5% (193/198), every unit at least 93.8% | `make coverage` (`coverage.scalar`, `coverage.vector`) |
 | Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
@@ -162,7 +164,7 @@ The vector build's reports are `build/orfs/reports/asap7/grt_rename/vector/synth
 The synthesis timing run prints the hold slack at the fast corner (BC) too, but only the layout check decides on it.
 In the hierarchical scalar netlist the tightest path runs from the S2 group register through the FP elimination decision of `grt_mvelim` to the S3 output register.
 The decode handshake, from the decode group through the FP lookup count and the split decision to `rename_decode_ready_s1`, follows at 584.4 ps.
-In the vector build of release 1.0 the handshake was the tightest path, through the FP and vector lookup counts.
+The vector build has the same tightest path at 317.2 ps, and its handshake, through the FP and vector lookup counts, follows at 460.8 ps.
 
 ## Issue scheduler
 
@@ -223,7 +225,8 @@ Every test of release 1.0 passes on the revised block, with seven new directed t
 The hierarchical scalar netlist has 12,854 flip-flop bits and 23,117 µm² of cells, against 12,049 bits and 29,144 µm² in the hierarchical netlist of release 1.0, which is 21% less area (`make synth SYNTH_BUILDS=scalar`, `synth.scalar`).
 Its worst setup slack at WC before placement is 352.5 ps, in S2 (`make sta SYNTH_BUILDS=scalar`, `sta.scalar`).
 [doc/area.rst](doc/area.rst) gives its area by unit and structure beside that of release 1.0 (`make area`, `area.hier`), and lists further savings that are not made.
-The revision has not yet been synthesized in the vector build, laid out (`make pnr`) or run at gate level (`make gls`).
+The hierarchical vector netlist has 17,263 flip-flop bits and 30,804 µm² of cells, with 317.2 ps of setup slack at WC (`make synth SYNTH_BUILDS=vector`, `synth.vector` and `sta.vector`).
+The revision has not yet been laid out (`make pnr`) or run at gate level (`make gls`).
 
 ## Release 1.0
 
@@ -250,7 +253,7 @@ The release has the following limits, each described under known issues:
 | Formal proofs are shallow | `make formal` proves its three invariants only by bounded model checking to 5, 6 and 6 cycles from reset, in the narrow formal configuration (`GRT_NARROW`), because the solver time grows steeply with depth. A walk after a full window of that configuration ends in cycle 12 at the earliest, so a bounded proof that contains it needs 13 cycles. The unbounded proof by k-induction of `make formal-deep` adds strengthening invariants and is split into seven groups. `pipeline`, `checkpoints` and `stage2` pass, but `maps`, `free_list` and `invariants` did not finish within 45 minutes each, and `sharers` failed its induction step once on an unreachable S2 group and has no result since the lemma was strengthened. These four groups are listed in `KNOWN_ISSUES` together with the 13-cycle bounded proof. The invariants and every strengthening invariant run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job took 44 s to 192 s of wall time with four jobs at a load average of about 30, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
-| Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
+| Handshake slack of the vector build | The decode handshake of the vector build has 460.8 ps of setup slack before placement, against 584.4 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
