@@ -152,8 +152,8 @@ Every figure below was measured on the scalar build by the make target named wit
 | Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 11.9 ps (decode handshake) and 564.8 ps, no negative slack, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 85.7 ps and 38.7 ps, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: cells, area, utilization | none | 53,866 cells, 5,832 µm², 48.9%, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
-| Netlist from unknown values in Icarus: control outputs known from reset release | every bit, every cycle | known in both runs, release 1.0, not repeated on the area revision | `make gls` (`gls.reset`) |
-| Netlist passes a top-level test | one test | `random_mix` at full length passes on the Liberty functions of the cells, release 1.0, not repeated on the area revision | `make gls` (`gls.random_mix`) |
+| Netlist from unknown values in Icarus: control outputs known from reset release | every bit, every cycle | known in both runs, with four idle cycles after release and with none, on the hierarchical netlist of the area revision (56 s) | `make JOBS=2 gls` (`gls.reset`) |
+| Netlist passes a top-level test | one test | `random_mix` at full length passes on the Liberty functions of the cells of the area revision's hierarchical netlist, in 24 s after a build of 21 min 14 s that peaked at 5.1 GB | `make JOBS=2 gls` (`gls.random_mix`) |
 
 The flat synthesis of the area revision stopped at its 3,600 s limit, so `make synth` now keeps every module, as described under [Running the checks](#running-the-checks).
 The flat figures in the table come from that stopped run, whose check failed, and are given only for comparison.
@@ -226,7 +226,8 @@ The hierarchical scalar netlist has 12,854 flip-flop bits and 23,117 µm² of ce
 Its worst setup slack at WC before placement is 352.5 ps, in S2 (`make sta SYNTH_BUILDS=scalar`, `sta.scalar`).
 [doc/area.rst](doc/area.rst) gives its area by unit and structure beside that of release 1.0 (`make area`, `area.hier`), and lists further savings that are not made.
 The hierarchical vector netlist has 17,263 flip-flop bits and 30,804 µm² of cells, with 317.2 ps of setup slack at WC (`make synth SYNTH_BUILDS=vector`, `synth.vector` and `sta.vector`).
-The revision has not yet been laid out (`make pnr`) or run at gate level (`make gls`).
+Its scalar netlist passes both gate-level checks (`make gls`, `gls.reset` and `gls.random_mix`).
+The revision has not yet been laid out (`make pnr`).
 
 ## Release 1.0
 
@@ -248,7 +249,7 @@ The release has the following limits, each described under known issues:
 | Issue | Reason |
 |---|---|
 | No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
-| Layout only at the small sizes | The full-size block is timed only before placement. The paths that scale with the register count (the 224:1 reads, the tag decoders of the ready bits) are longer at full size than in the layout, where they have 16 tags. Its setup slack at WC is 11.9 ps, on the decode handshake. The last `make pnr` was killed by the out-of-memory handler in detailed routing while other builds shared the machine, and was resumed from global routing with the same settings. The layout figures are those of release 1.0. The area revision has not been laid out: the layout run of release 1.0 started with this work was stopped in detailed routing to free the machine, and `make gls` has not been run on the revised netlist either. |
+| Layout only at the small sizes | The full-size block is timed only before placement. The paths that scale with the register count (the 224:1 reads, the tag decoders of the ready bits) are longer at full size than in the layout, where they have 16 tags. Its setup slack at WC is 11.9 ps, on the decode handshake. The last `make pnr` was killed by the out-of-memory handler in detailed routing while other builds shared the machine, and was resumed from global routing with the same settings. The layout figures are those of release 1.0. The area revision has not been laid out: the layout run of release 1.0 started with this work was stopped in detailed routing to free the machine. |
 | Cover point `c_wakeup_alloc` is hit only by a unit test | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The `busy.*` unit tests of `grt_busy` hit it. |
 | Formal proofs are shallow | `make formal` proves its three invariants only by bounded model checking to 5, 6 and 6 cycles from reset, in the narrow formal configuration (`GRT_NARROW`), because the solver time grows steeply with depth. A walk after a full window of that configuration ends in cycle 12 at the earliest, so a bounded proof that contains it needs 13 cycles. The unbounded proof by k-induction of `make formal-deep` adds strengthening invariants and is split into seven groups. `pipeline`, `checkpoints` and `stage2` pass, but `maps`, `free_list` and `invariants` did not finish within 45 minutes each, and `sharers` failed its induction step once on an unreachable S2 group and has no result since the lemma was strengthened. These four groups are listed in `KNOWN_ISSUES` together with the 13-cycle bounded proof. The invariants and every strengthening invariant run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job took 44 s to 192 s of wall time with four jobs at a load average of about 30, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
