@@ -97,7 +97,7 @@ SCHED_REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(cas
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
-.PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls
+.PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls gls-bug build-gls-bug
 .PHONY: area area-report
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-iq build-formal_sim
@@ -448,7 +448,6 @@ sta-run:
 # checkers, which read RTL internals. Verilator cannot build the netlist on the cell models within
 # the memory and time of this machine (see dv/README.rst), so Yosys first flattens it onto the
 # Liberty functions of its cells.
-GLS_FLAT := build/gls/grt_rename_flat.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
 GLS_LIBERTY = $(foreach group,AO INVBUF OA SEQ SIMPLE, \
@@ -473,21 +472,45 @@ gls-test: build-gls
 	  build/gls/tb/grt_tb +test=$(GLS_TEST) +verilator+rand+reset+2 +verilator+seed+1
 
 # Flatten, verilate and compile in turn, so that Verilator has freed its memory before the compiler
-# starts, and report the wall time and peak memory of the whole build
+# starts, and report the wall time and peak memory of the whole build, given the build name, the
+# netlist and the build folder
+gls_build = rm -rf $(3)/tb $(3)/grt_rename_flat.v; mkdir -p $(3)/tb build/logs; echo "BUILD  $(1)"; \
+  ( test -s $(2) || { echo "no netlist at $(2), run make synth first"; exit 1; }; \
+    test -n "$(strip $(GLS_LIBERTY))" || { echo "no Liberty files under $(FLOW_HOME)"; exit 1; }; \
+    /usr/bin/time -v sh -c '$(YOSYS) -q -l $(3)/flatten.log \
+      -p "$(foreach lib,$(GLS_LIBERTY),read_liberty -ignore_miss_func $(lib);) read_verilog $(2); \
+        script dv/gls/grt_gls_flatten.ys; write_verilog -noattr $(3)/grt_rename_flat.v" && \
+      $(GLS_VERILATOR) +define+GRT_GLS --top-module grt_tb --Mdir $(3)/tb -o grt_tb \
+        -f dv/gls/tb.f $(3)/grt_rename_flat.v -f dv/tb/tb.f && \
+      $(MAKE) --no-print-directory -C $(3)/tb -f Vgrt_tb.mk -j $(JOBS)' ) \
+  > build/logs/build.$(1).log 2>&1 || { rm -f $(3)/tb/grt_tb; echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }; \
+  grep -E 'Elapsed \(wall|Maximum resident' build/logs/build.$(1).log | sed 's/^[[:space:]]*/       /'
+
 build-gls:
-	@rm -rf build/gls/tb $(GLS_FLAT)
-	@mkdir -p build/gls/tb build/logs
-	@echo "BUILD  gls"
-	@( test -s $(SCALAR_NETLIST) || { echo "no netlist at $(SCALAR_NETLIST), run make synth first"; exit 1; }; \
-	  test -n "$(strip $(GLS_LIBERTY))" || { echo "no Liberty files under $(FLOW_HOME)"; exit 1; }; \
-	  /usr/bin/time -v sh -c '$(YOSYS) -q -l build/gls/flatten.log \
-	    -p "$(foreach lib,$(GLS_LIBERTY),read_liberty -ignore_miss_func $(lib);) read_verilog $(SCALAR_NETLIST); \
-	      script dv/gls/grt_gls_flatten.ys; write_verilog -noattr $(GLS_FLAT)" && \
-	    $(GLS_VERILATOR) +define+GRT_GLS --top-module grt_tb --Mdir build/gls/tb -o grt_tb \
-	      -f dv/gls/tb.f $(GLS_FLAT) -f dv/tb/tb.f && \
-	    $(MAKE) --no-print-directory -C build/gls/tb -f Vgrt_tb.mk -j $(JOBS)' ) \
-	  > build/logs/build.gls.log 2>&1 || { rm -f build/gls/tb/grt_tb; echo "FAIL   build of gls, see build/logs/build.gls.log"; }
-	@grep -E 'Elapsed \(wall|Maximum resident' build/logs/build.gls.log | sed 's/^[[:space:]]*/       /'
+	@$(call gls_build,gls,$(SCALAR_NETLIST),build/gls)
+
+# Netlist test bug
+# A copy of the netlist has one connection changed by dv/gls/grt_gls_bug.py: the D pin of the flop
+# that holds bit 0 of slot 0's destination tag in the S3 output register is tied to 0. The copy is
+# built like the netlist, and its check passes only when random_mix fails by a check of the
+# testbench or its watchdog. A build error or a time-out fails the check.
+GLS_BUG_DIR := build/gls/bug
+GLS_BUG_FLOP := ^rename_dispatch_uop_s3\[44\]\$$
+GLS_BUG := --module grt_rename --instance '$(GLS_BUG_FLOP)' --pin D --value "1'b0"
+GLS_BUG_EXPECT := ^ERROR $(GLS_TEST) seed [0-9]+ cycle [0-9]+:
+
+gls-bug: build-gls-bug
+	@rm -rf build/results/gls_bug
+	@$(CHECK) gls_bug gls.$(GLS_TEST).test_bug --expect '$(GLS_BUG_EXPECT)' --timeout $(GLS_TEST_TIMEOUT) -- \
+	  sh -c 'test -x "$$1" && ! "$$@"' sh $(GLS_BUG_DIR)/tb/grt_tb +test=$(GLS_TEST) +verilator+rand+reset+2 +verilator+seed+1
+	@$(SUMMARY) gls_bug
+
+build-gls-bug:
+	@mkdir -p $(GLS_BUG_DIR) build/logs
+	@rm -f $(GLS_BUG_DIR)/grt_rename_bug.v
+	@$(PYTHON) dv/gls/grt_gls_bug.py $(SCALAR_NETLIST) $(GLS_BUG_DIR)/grt_rename_bug.v $(GLS_BUG) \
+	  | tee build/logs/gls.bug.log
+	@$(call gls_build,gls_bug,$(GLS_BUG_DIR)/grt_rename_bug.v,$(GLS_BUG_DIR))
 
 # Deliberate test bugs, one table for each block
 MUTANT_TABLES := dv/mutants/mutants.tsv dv/mutants/sched_mutants.tsv

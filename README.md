@@ -108,6 +108,7 @@ These targets run outside `make ci`, because each takes from a quarter of an hou
 | `make synth` | synthesis of both builds at full size and static timing of each netlist, as described above |
 | `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `syn/grt_pnr_check.tcl` |
 | `make gls` | the gate-level checks of the scalar netlist of `make synth` (see [dv/README.rst](dv/README.rst)) |
+| `make gls-bug` | `random_mix` on a copy of the scalar netlist with a deliberate test bug, which must fail |
 | `make area` | the area of every unit and structure of the scalar netlist of `make synth` (see [doc/area.rst](doc/area.rst)) |
 | `make formal-deep` | the k-induction groups of the unbounded formal proof, the bounded proof at the depth of a walk after a full window, and the check that no such walk ends earlier |
 
@@ -119,6 +120,11 @@ The flow's own timing report gives only the worse of the two corners, so the rep
 It passes only if every net is routed, the router reports no DRC violation and neither corner has negative setup or hold slack, and a missing or unparsed report fails it.
 The table is in `build/logs/pnr.report.log` and the worst paths of each corner in `build/logs/pnr.sta.log`.
 Detailed routing peaks at about 15 GB, so run `make pnr` on a machine with nothing else large running.
+
+`make gls-bug` shows that `gls.random_mix` can fail.
+`dv/gls/grt_gls_bug.py` copies the scalar netlist to `build/gls/bug/grt_rename_bug.v` and plants one deliberate test bug in the copy: the D pin of the flop `rename_dispatch_uop_s3[44]`, which holds bit 0 of the destination tag of slot 0 in the S3 output register, is tied to 0.
+The copy is flattened and built like the netlist, and the check `gls.random_mix.test_bug` passes only when `random_mix` fails on it with an `ERROR` line from a check of the testbench or its watchdog.
+A build error or a time-out fails the check, and the netlist of `make synth` is never changed.
 
 ## Results
 
@@ -153,6 +159,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 85.7 ps and 38.7 ps, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: cells, area, utilization | none | 53,866 cells, 5,832 µm², 48.9%, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
 | Netlist from unknown values in Icarus: control outputs known from reset release | every bit, every cycle | known in both runs, with four idle cycles after release and with none, on the hierarchical netlist of the area revision (56 s) | `make JOBS=2 gls` (`gls.reset`) |
+| Deliberate test bug in a copy of the netlist caught by `random_mix` | caught by a check or the watchdog | caught in cycle 5 by the testbench's allocation check (a tag allocated while still named), after a build of 33 min 31 s that peaked at 5.1 GB | `make JOBS=2 gls-bug` (`gls.random_mix.test_bug`) |
 | Netlist passes a top-level test | one test | `random_mix` at full length passes on the Liberty functions of the cells of the area revision's hierarchical netlist, in 24 s after a build of 21 min 14 s that peaked at 5.1 GB | `make JOBS=2 gls` (`gls.random_mix`) |
 
 The flat synthesis of the area revision stopped at its 3,600 s limit, so `make synth` now keeps every module, as described under [Running the checks](#running-the-checks).
@@ -257,7 +264,7 @@ The release has the following limits, each described under known issues:
 | Handshake slack of the vector build | The decode handshake of the vector build has 460.8 ps of setup slack before placement, against 584.4 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
-| The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
+| The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
 | Scheduler vector build and pairing test not built | The scheduler has no vector build yet, and no test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator. |
 | Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
