@@ -1,35 +1,8 @@
 # Static timing of the synthesized scheduler netlist
 
-# Read both corners
-define_corners WC BC
-foreach lib $::env(WC_LIB_FILES) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(BC_LIB_FILES) {
-  read_liberty -corner BC $lib
-}
-
-# Read the netlist and the constraints
-read_verilog $::env(STA_NETLIST)
-link_design grt_sched
-set ::grt_before_layout 1
-read_sdc $::env(STA_SDC)
-
-# Pick the pins whose names match a pattern
-proc match_pins {pins pattern} {
-  set matched {}
-  foreach pin $pins {
-    if {[regexp -- $pattern [get_full_name $pin]]} {
-      lappend matched $pin
-    }
-  }
-  return $matched
-}
-
-# Pick the ports whose names match a pattern
-proc match_ports {pattern} {
-  return [match_pins [get_ports *] $pattern]
-}
+# Read the libraries, the netlist and the constraints
+set sta_design grt_sched
+source [file join [file dirname [info script]] grt_sta_setup.tcl]
 
 # Pick the register pins of a unit, failing the run when none match
 proc unit_pins {pins pattern} {
@@ -47,12 +20,13 @@ set clock_pins [all_registers -clock_pins]
 set data_pins [all_registers -data_pins]
 
 # Registers of each unit
-# The flat netlist keeps the instance path in every register name.
-set queue {^g_queue\[[0-9]+\]\.u_grt_iq\.}
-set dispatch {^u_grt_sched_dispatch\.}
-set delay {^u_grt_sched_wake\.delay_}
-set wake {^u_grt_sched_wake\.}
-set load {^u_grt_sched_load\.}
+# A kept module joins its path with a slash and a flattened one with a dot, so
+# either separator matches.
+set queue {^g_queue\[[0-9]+\][./]u_grt_iq[./]}
+set dispatch {^u_grt_sched_dispatch[./]}
+set delay {^u_grt_sched_wake[./]delay_}
+set wake {^u_grt_sched_wake[./]}
+set load {^u_grt_sched_load[./]}
 
 # Select loop: queue state and reservations through select, broadcast and tag match back into
 # the queues
@@ -73,7 +47,7 @@ group_path -name arrival \
 group_path -name delay_line \
   -to [unit_pins $data_pins $delay]
 group_path -name broadcast \
-  -to [concat [match_pins [unit_pins $data_pins $wake] {^u_grt_sched_wake\.(?!delay_)}] \
+  -to [concat [match_pins [unit_pins $data_pins $wake] {^u_grt_sched_wake[./](?!delay_)}] \
     [unit_pins $data_pins $load]]
 
 # Combinational paths to the outputs

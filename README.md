@@ -217,7 +217,9 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 | Single-cycle dependents selected in the cycle after their producer | every link of a chain | every link of a 64-long chain; 0.768 of the links in a mixed stream of interleaved chains, where the others lose the select to an older eligible micro-op of their queue | `make test` (`sched.dir_alu_chain`, `sched.perf_chain`) |
 | Cycles from a load's select to its dependent's select on a hit | 4 | 4 in every directed case; in a load-heavy random stream at least 4, exactly 4 for 2,698 of 3,574 dependents, mean 5.99 | `make test` (`sched.dir_load_hit`, `sched.perf_load`) |
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
-| Flip-flop bits and worst slack per stage at 320 MHz | about 14,400 bits, no negative slack | not measured: `make synth-sched` stopped at its time limit inside ABC on a loaded machine, and a second run was stopped unfinished | `make synth-sched` |
+| Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,717 in the hierarchical netlist, with 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
+| Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
+| Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
 | Deliberate test bugs caught | all 30, at most two waived with a reason | 28 of 30 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
 
 ## Area revision
@@ -265,7 +267,7 @@ The release has the following limits, each described under known issues:
 | Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
-| Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
+| Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group, with 2,115 endpoints below zero. They end in the queue entries, the age matrices and the free counts, and the worst start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
 | Scheduler vector build and pairing test not built | The scheduler has no vector build yet, and no test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator. |
 | Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
