@@ -3,13 +3,13 @@ Gorget-RAT area
 
 The scalar build of the area revision synthesizes to 23,117 µm² of ASAP7 cells at the slow corner, in 196,979 cells with 12,854 flip-flop bits.
 That is the hierarchical netlist of ``make synth SYNTH_BUILDS=scalar`` (``synth.scalar``), in which every module is kept.
-The same netlist of release 1.0 was 29,144 µm² (259,344 cells, 12,049 bits), so the revision is 21% smaller.
+The hierarchical netlist of release 1.0 (``make area``) was 29,144 µm² (259,344 cells, 12,049 bits), so the revision is 21% smaller.
 The rename maps take about three eighths of the block and move elimination a quarter, followed by the free lists and the ready bits.
-Steering, recovery and retirement together take less than a twentieth.
+Steering, recovery and retirement together take 5.5%.
 
-A flat synthesis of the revision, whose check stopped at its 3,600 s limit after the netlist was written, gave 20,241 µm² (171,948 cells, 12,477 bits).
+The flat synthesis that ``make synth`` ran before it kept the modules stopped at its 3,600 s limit on the revision, after the netlist was written, and that netlist has 20,241 µm² (171,948 cells, 12,477 bits).
 Logic is not optimized across kept module boundaries, so the hierarchical netlist is 14% larger than the flat one.
-Release 1.0 was 24,704 µm² flat (216,171 cells, 11,872 bits).
+Release 1.0 was 24,704 µm² flat (216,171 cells, 11,872 bits, ``make synth``).
 
 Measuring area
 --------------
@@ -33,7 +33,7 @@ Area by unit
 ------------
 
 Both domains are summed.
-The release 1.0 columns come from the hierarchical netlist of the same flow settings.
+The release 1.0 columns come from ``make area`` on release 1.0, whose hierarchical netlist had the same flow settings.
 
 .. list-table::
    :header-rows: 1
