@@ -141,7 +141,43 @@ The latency *L* is counted from select to the first cycle in which a dependent c
      - FP 0 and 1
      - FP WB5
 
-The package functions ``class_queues``, ``class_latency``, ``class_variable``, ``class_divider`` and ``result_wb_port`` give these tables to the RTL and the testbench.
+The package ``grt_sched_pkg`` holds these tables as named constants, and the wakeup unit builds its routing from them alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Index
+     - Content
+   * - ``ClassLatency``
+     - class
+     - latency *L*, 0 for a class without a fixed latency
+   * - ``ClassDomain``
+     - class
+     - domain number of the result (0 integer, 1 FP)
+   * - ``ClassByDest``
+     - class
+     - the result domain follows the destination (loads)
+   * - ``ClassDivider``
+     - class
+     - the divider of a divide class, ``NoDivider`` otherwise
+   * - ``PortClassWb``
+     - port, class
+     - writeback port in the class's domain, ``NoWb`` when the port does not take the class or the class has no result
+   * - ``PortFpWb``
+     - port
+     - writeback port of a ``ClassByDest`` result with an FP destination
+   * - ``PortSingle``
+     - port
+     - every class of the port has *L* = 1
+   * - ``DividerPort``, ``DividerClass``
+     - divider
+     - the port and class of each divider
+   * - ``BusSinglePort``, ``BusLoadPort``, ``BusDepth``
+     - domain, writeback port
+     - the port whose single-cycle results drive the bus, the load port whose loads drive it, and the depth of its latency pipeline
+
+The functions ``class_queues``, ``class_latency``, ``class_variable``, ``class_divider`` and ``result_wb_port`` read the same tables for the RTL and the testbench.
 A source column lists the source positions that a class may use and their domain.
 Dispatch must leave every other source invalid, because a queue keeps only the sources its classes use.
 

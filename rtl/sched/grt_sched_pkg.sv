@@ -79,6 +79,68 @@ package grt_sched_pkg;
     GRT_PORT_F1 = 3'd7
   } grt_sched_port_e;
 
+  // ---------------------------------------------------------------------------
+  // Port table
+  // The wakeup unit builds its routing from these tables alone, so they must agree with
+  // class_queues. ClassDomain numbers the domain of a class's result (0 integer, 1 FP). A class
+  // whose result domain follows its destination (ClassByDest) writes back on PortClassWb in the
+  // integer domain and on PortFpWb in the FP domain.
+
+  localparam int unsigned NoWb = WbPorts;
+  localparam int unsigned NoPort = NumPorts;
+  localparam int unsigned NoDivider = NumDividers;
+  localparam int unsigned NoLoad = NumLoadPorts;
+
+  // verilog_format: off
+  // Per class                      alu   branch mul   div   i2f   load  store fma   f2i   f2f   fdiv
+  localparam int unsigned ClassLatency[NumClasses] = '{
+                                    1,    1,     3,    0,    2,    4,    0,    4,    2,    2,    0};
+  localparam int unsigned ClassDomain[NumClasses] = '{
+                                    0,    0,     0,    0,    1,    0,    0,    1,    0,    1,    1};
+  localparam logic ClassByDest[NumClasses] = '{
+                                    1'b0, 1'b0,  1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+  localparam int unsigned ClassDivider[NumClasses] = '{
+                                    NoDivider, NoDivider, NoDivider, 0, NoDivider, NoDivider,
+                                    NoDivider, NoDivider, NoDivider, NoDivider, 1};
+
+  // Writeback port of each class on each port, in the class's domain
+  localparam int unsigned PortClassWb[NumPorts][NumClasses] = '{
+      // alu   branch mul   div   i2f   load  store fma   f2i   f2f   fdiv
+      '{0,    0,     NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // I0
+      '{1,    1,     NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // I1
+      '{2,    NoWb,  2,    NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // I2
+      '{3,    NoWb,  NoWb, 3,    4,    NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // I3
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, 4,    NoWb, NoWb, NoWb, NoWb, NoWb},  // M0
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, 5,    NoWb, NoWb, NoWb, NoWb, NoWb},  // M1
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, NoWb, NoWb, 0,    3,    NoWb, NoWb},  // F0
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, NoWb, NoWb, 1,    NoWb, 1,    5}    // F1
+  };
+
+  // Per port                                     I0    I1    I2    I3    M0    M1    F0    F1
+  localparam int unsigned PortFpWb[NumPorts]   = '{NoWb, NoWb, NoWb, NoWb, 2,    3,    NoWb, NoWb};
+  localparam logic        PortSingle[NumPorts] = '{1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+
+  // Per divider
+  localparam int unsigned       DividerPort[NumDividers]  = '{3,             7};  // I3, F1
+  localparam grt_sched_class_e  DividerClass[NumDividers] = '{GRT_CLASS_DIV, GRT_CLASS_FDIV};
+
+  // Per broadcast bus: the port of its single-cycle results, the load port of its loads, and
+  // the depth of its latency pipeline
+  localparam int unsigned BusSinglePort[NumDomains][WbPorts] = '{
+      // WB0    WB1     WB2     WB3     WB4     WB5
+      '{0,      1,      2,      3,      NoPort, NoPort},  // int
+      '{NoPort, NoPort, NoPort, NoPort, NoPort, NoPort}   // FP
+  };
+  localparam int unsigned BusLoadPort[NumDomains][WbPorts] = '{
+      '{NoLoad, NoLoad, NoLoad, NoLoad, 0,      1},       // int
+      '{NoLoad, NoLoad, 0,      1,      NoLoad, NoLoad}   // FP
+  };
+  localparam int unsigned BusDepth[NumDomains][WbPorts] = '{
+      '{0,      0,      2,      2,      0,      0},       // int
+      '{3,      3,      0,      0,      1,      2}        // FP
+  };
+  // verilog_format: on
+
   // Load status kinds
   typedef enum logic [1:0] {
     GRT_LOAD_HIT   = 2'd0,
@@ -261,42 +323,26 @@ package grt_sched_pkg;
 
   // Fixed latency from select to the first dependent select, zero for none or variable
   function automatic int unsigned class_latency(grt_sched_class_e op_class);
-    unique case (op_class)
-      GRT_CLASS_ALU:    return 1;
-      GRT_CLASS_BRANCH: return 1;
-      GRT_CLASS_MUL:    return 3;
-      GRT_CLASS_I2F:    return 2;
-      GRT_CLASS_LOAD:   return 4;
-      GRT_CLASS_FMA:    return 4;
-      GRT_CLASS_F2I:    return 2;
-      GRT_CLASS_F2F:    return 2;
-      default:          return 0;
-    endcase
+    return (int'(op_class) < NumClasses) ? ClassLatency[op_class] : 0;
   endfunction
 
   // Classes that complete by notice, and the divider that serves each
   function automatic logic class_variable(grt_sched_class_e op_class);
-    return op_class inside {GRT_CLASS_DIV, GRT_CLASS_FDIV};
+    return (int'(op_class) < NumClasses) && (ClassDivider[op_class] != NoDivider);
   endfunction
 
   function automatic int unsigned class_divider(grt_sched_class_e op_class);
-    return (op_class == GRT_CLASS_FDIV) ? 1 : 0;
+    return class_variable(op_class) ? ClassDivider[op_class] : 0;
   endfunction
 
   // Writeback port of a result, by execution port, class and destination domain
   function automatic int unsigned result_wb_port(grt_sched_port_e port, grt_sched_class_e op_class,
                                                  grt_sched_domain_e domain);
-    unique case (port)
-      GRT_PORT_I0: return 0;
-      GRT_PORT_I1: return 1;
-      GRT_PORT_I2: return 2;
-      GRT_PORT_I3: return (op_class == GRT_CLASS_I2F) ? 4 : 3;
-      GRT_PORT_M0: return (domain == GRT_SCHED_FP) ? 2 : 4;
-      GRT_PORT_M1: return (domain == GRT_SCHED_FP) ? 3 : 5;
-      GRT_PORT_F0: return (op_class == GRT_CLASS_F2I) ? 3 : 0;
-      GRT_PORT_F1: return (op_class == GRT_CLASS_FDIV) ? 5 : 1;
-      default:     return 0;
-    endcase
+    if (int'(op_class) >= NumClasses) begin
+      return NoWb;
+    end
+    return (ClassByDest[op_class] && domain == GRT_SCHED_FP) ? PortFpWb[port] :
+        PortClassWb[port][op_class];
   endfunction
 
   // Tag match of one source against the broadcasts of one cycle

@@ -63,141 +63,27 @@ module grt_sched_wake
     $error("grt_sched_wake: unsupported WbNotice, DelayStages, MaxFixedLatency or ShadowSlots");
   end
 
-  // ---------------------------------------------------------------------------
-  // Port tables
-  // The tables are evaluated at elaboration alone, so they are left out of line coverage.
+  // Read a bus table for a generate parameter
+  // The read goes through a function, because the simulator does not fold an unpacked package
+  // table indexed directly in a parameter.
+  typedef int unsigned bus_table_t[NumDomains][WbPorts];
 
-  /* verilator coverage_off */
-
-  // Domain of the register a class writes, loads by their destination
-  function automatic grt_sched_domain_e result_domain(grt_sched_class_e op_class,
-                                                      grt_sched_domain_e dest_domain);
-    case (op_class)
-      GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV: return GRT_SCHED_FP;
-      GRT_CLASS_LOAD: return dest_domain;
-      default: return GRT_SCHED_INT;
-    endcase
+  function automatic int unsigned bus_entry(bus_table_t table_in, int unsigned domain,
+                                            int unsigned wb);
+    return table_in[domain][wb];
   endfunction
 
   // True for a class that a port takes and that writes back after a fixed latency
-  function automatic logic fixed_result(grt_sched_port_e port, grt_sched_class_e op_class);
-    return class_queues(op_class) [port] && !class_variable(op_class) &&
-        (class_latency(op_class) > 0) && (op_class != GRT_CLASS_LOAD);
+  // Loads write back from their own pipeline below, so they are left out.
+  function automatic logic fixed_result(int unsigned port, int unsigned op_class);
+    return PortClassWb[port][op_class] != NoWb && ClassLatency[op_class] > 0
+        && op_class != int'(GRT_CLASS_LOAD);
   endfunction
 
-  // Writeback port of a fixed or divide class on its port, in its own domain
-  function automatic int unsigned class_wb(grt_sched_port_e port, grt_sched_class_e op_class);
-    return result_wb_port(port, op_class, result_domain(op_class, GRT_SCHED_INT));
+  // True for a select of the given class
+  function automatic logic selected(grt_select_t select, int unsigned op_class);
+    return select.valid && select.op_class == grt_sched_class_e'(op_class);
   endfunction
-
-  function automatic int unsigned class_domain(grt_sched_class_e op_class);
-    return int'(result_domain(op_class, GRT_SCHED_INT));
-  endfunction
-
-  // True for a port whose every class has a latency of one
-  function automatic logic port_single(grt_sched_port_e port);
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (class_queues(
-              grt_sched_class_e'(c)
-          ) [port] && (class_variable(
-              grt_sched_class_e'(c)
-          ) || class_latency(
-              grt_sched_class_e'(c)
-          ) != 1)) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // Port whose single-cycle classes drive a bus, NumPorts for none
-  function automatic int unsigned single_port(int unsigned domain, int unsigned wb);
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (fixed_result(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) && class_latency(
-                grt_sched_class_e'(c)
-            ) == 1 && class_domain(
-                grt_sched_class_e'(c)
-            ) == domain && class_wb(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) == wb) begin
-          return p;
-        end
-      end
-    end
-    return NumPorts;
-  endfunction
-
-  // Class and port of each divider
-  function automatic int unsigned divider_class(int unsigned divider);
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (class_variable(
-              grt_sched_class_e'(c)
-          ) && class_divider(
-              grt_sched_class_e'(c)
-          ) == divider) begin
-        return c;
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic int unsigned divider_port(int unsigned divider);
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (class_queues(grt_sched_class_e'(divider_class(divider))) [p]) begin
-        return p;
-      end
-    end
-    return 0;
-  endfunction
-
-  // Latency pipeline depth of a bus, past the single-cycle and load results
-  function automatic int unsigned pending_depth(int unsigned domain, int unsigned wb);
-    int unsigned depth;
-    depth = 0;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (fixed_result(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) && class_latency(
-                grt_sched_class_e'(c)
-            ) > 1 && class_domain(
-                grt_sched_class_e'(c)
-            ) == domain && class_wb(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) == wb) begin
-          depth = (class_latency(grt_sched_class_e'(c)) - 1 > depth) ?
-              class_latency(grt_sched_class_e'(c)) - 1 : depth;
-        end
-      end
-    end
-    for (int unsigned i = 0; i < NumDividers; i++) begin
-      if (class_domain(
-              grt_sched_class_e'(divider_class(i))
-          ) == domain && class_wb(
-              grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i))
-          ) == wb) begin
-        depth = (WbNotice - 1 > depth) ? WbNotice - 1 : depth;
-      end
-    end
-    return depth;
-  endfunction
-
-  // Load port that writes back on a bus, NumLoadPorts for none
-  function automatic int unsigned load_bus_port(grt_sched_domain_e domain, int unsigned wb);
-    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
-      if (result_wb_port(
-              grt_sched_port_e'(int'(GRT_PORT_M0) + l), GRT_CLASS_LOAD, domain
-          ) == wb) begin
-        return l;
-      end
-    end
-    return NumLoadPorts;
-  endfunction
-
-  /* verilator coverage_on */
 
   // Drop a cancelled or squashed entry and clear its confirmed bits
   function automatic logic survives(logic valid, grt_spec_t spec, grt_rob_t rob, grt_spec_t cancel,
@@ -285,7 +171,7 @@ module grt_sched_wake
 
   always_comb begin
     for (int unsigned i = 0; i < NumDividers; i++) begin
-      automatic grt_select_t select = iq_wake_select_sl[divider_port(i)];
+      automatic grt_select_t select = iq_wake_select_sl[DividerPort[i]];
       automatic grt_spec_t   spec = place(divide_q[i].source, mask_slot);
 
       // Match the notice
@@ -300,7 +186,7 @@ module grt_sched_wake
       );
 
       // Start, age and end the record
-      divide_take[i] = select.valid && (select.op_class == grt_sched_class_e'(divider_class(i))) &&
+      divide_take[i] = select.valid && (select.op_class == DividerClass[i]) &&
           !squashed(select.rob, sched_wake_squash_ex);
       divide_live[i] = survives(divide_valid_q[i], spec, divide_q[i].rob, load_wake_cancel_cm,
                                 sched_wake_squash_ex);
@@ -350,23 +236,15 @@ module grt_sched_wake
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (fixed_result(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) && class_latency(
-                grt_sched_class_e'(c)
-            ) > 1) begin
-          if (iq_wake_select_sl[p].valid && (iq_wake_select_sl[p].op_class == grt_sched_class_e'(c))) begin
-            reserve_d[class_domain(grt_sched_class_e'(c))][
-                class_wb(grt_sched_port_e'(p), grt_sched_class_e'(c))][
-                class_latency(grt_sched_class_e'(c))-1] = 1'b1;
-          end
+        automatic logic fixed = fixed_result(p, c);
+        if (fixed && ClassLatency[c] > 1 && selected(iq_wake_select_sl[p], c)) begin
+          reserve_d[ClassDomain[c]][PortClassWb[p][c]][ClassLatency[c]-1] = 1'b1;
         end
       end
     end
     for (int unsigned i = 0; i < NumDividers; i++) begin
       if (notice_hit[i]) begin
-        reserve_d[class_domain(grt_sched_class_e'(divider_class(i)))][
-            class_wb(grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i)))][
+        reserve_d[ClassDomain[DividerClass[i]]][PortClassWb[DividerPort[i]][DividerClass[i]]][
             WbNotice-1] = 1'b1;
       end
     end
@@ -385,21 +263,17 @@ module grt_sched_wake
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        wake_iq_class_ready_sl[p][c] = 1'b0;
-        if (class_queues(grt_sched_class_e'(c)) [p]) begin
-          if (class_variable(grt_sched_class_e'(c))) begin
-            wake_iq_class_ready_sl[p][c] = !divide_valid_q[class_divider(grt_sched_class_e'(c))];
-          end else if (!fixed_result(
-                  grt_sched_port_e'(p), grt_sched_class_e'(c)
-              ) || class_latency(
-                  grt_sched_class_e'(c)
-              ) > ReserveBits) begin
-            wake_iq_class_ready_sl[p][c] = 1'b1;
-          end else begin
-            wake_iq_class_ready_sl[p][c] = !reserve_q[class_domain(grt_sched_class_e'(c))][
-                class_wb(grt_sched_port_e'(p), grt_sched_class_e'(c))][
-                class_latency(grt_sched_class_e'(c))];
-          end
+        automatic grt_queue_mask_t queues = class_queues(grt_sched_class_e'(c));
+        automatic logic fixed = fixed_result(p, c);
+        if (!queues[p]) begin
+          wake_iq_class_ready_sl[p][c] = 1'b0;
+        end else if (ClassDivider[c] != NoDivider) begin
+          wake_iq_class_ready_sl[p][c] = !divide_valid_q[ClassDivider[c]];
+        end else if (!fixed || ClassLatency[c] > ReserveBits) begin
+          wake_iq_class_ready_sl[p][c] = 1'b1;
+        end else begin
+          wake_iq_class_ready_sl[p][c] =
+              !reserve_q[ClassDomain[c]][PortClassWb[p][c]][ClassLatency[c]];
         end
       end
     end
@@ -464,9 +338,9 @@ module grt_sched_wake
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
     for (genvar w = 0; w < WbPorts; w++) begin : g_bus
-      localparam int unsigned Depth = pending_depth(d, w);
-      localparam int unsigned SinglePort = single_port(d, w);
-      localparam int unsigned LoadPort = load_bus_port(grt_sched_domain_e'(d), w);
+      localparam int unsigned Depth = bus_entry(BusDepth, d, w);
+      localparam int unsigned SinglePort = bus_entry(BusSinglePort, d, w);
+      localparam int unsigned LoadPort = bus_entry(BusLoadPort, d, w);
 
       grt_bcast_t timed;
 
@@ -507,30 +381,20 @@ module grt_sched_wake
             pending_source_d[j] = '0;
             for (int unsigned p = 0; p < NumPorts; p++) begin
               for (int unsigned c = 0; c < NumClasses; c++) begin
-                if (fixed_result(
-                        grt_sched_port_e'(p), grt_sched_class_e'(c)
-                    ) && class_latency(
-                        grt_sched_class_e'(c)
-                    ) == j + 2 && class_domain(
-                        grt_sched_class_e'(c)
-                    ) == d && class_wb(
-                        grt_sched_port_e'(p), grt_sched_class_e'(c)
-                    ) == w) begin
-                  if (iq_wake_select_sl[p].valid && (iq_wake_select_sl[p].op_class == grt_sched_class_e'(c))
-                      && iq_wake_select_sl[p].dest.valid) begin
-                    entry_valid = !squashed(iq_wake_select_sl[p].rob, sched_wake_squash_ex);
-                    entry = '{tag: iq_wake_select_sl[p].dest.tag, rob: iq_wake_select_sl[p].rob};
-                    pending_source_d[j] = pick(iq_wake_select_sl[p].spec, status_slot);
-                  end
+                automatic logic fixed = fixed_result(p, c);
+                automatic logic routed = ClassDomain[c] == d && PortClassWb[p][c] == w;
+                automatic logic taken = selected(iq_wake_select_sl[p], c);
+                if (fixed && routed && ClassLatency[c] == j + 2 && taken
+                    && iq_wake_select_sl[p].dest.valid) begin
+                  entry_valid = !squashed(iq_wake_select_sl[p].rob, sched_wake_squash_ex);
+                  entry = '{tag: iq_wake_select_sl[p].dest.tag, rob: iq_wake_select_sl[p].rob};
+                  pending_source_d[j] = pick(iq_wake_select_sl[p].spec, status_slot);
                 end
               end
             end
             for (int unsigned i = 0; i < NumDividers; i++) begin
-              if (j + 2 == WbNotice && class_domain(
-                      grt_sched_class_e'(divider_class(i))
-                  ) == d && class_wb(
-                      grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i))
-                  ) == w && notice_valid[i]) begin
+              if (j + 2 == WbNotice && ClassDomain[DividerClass[i]] == d
+                  && PortClassWb[DividerPort[i]][DividerClass[i]] == w && notice_valid[i]) begin
                 entry_valid = 1'b1;
                 entry = '{tag: divide_q[i].dest.tag, rob: divide_q[i].rob};
               end
@@ -583,13 +447,13 @@ module grt_sched_wake
       if (SinglePort < NumPorts) begin : g_single
         logic single_valid;
 
-        if (port_single(grt_sched_port_e'(SinglePort))) begin : g_all
+        if (PortSingle[SinglePort]) begin : g_all
           assign single_valid = iq_wake_select_sl[SinglePort].valid && iq_wake_select_sl[SinglePort].dest.valid;
         end else begin : g_class
-          assign single_valid = iq_wake_select_sl[SinglePort].valid && iq_wake_select_sl[SinglePort].dest.valid
-              && (class_latency(
-              iq_wake_select_sl[SinglePort].op_class
-          ) == 1);
+          logic single_class;
+          assign single_class = class_latency(iq_wake_select_sl[SinglePort].op_class) == 1;
+          assign single_valid = iq_wake_select_sl[SinglePort].valid
+              && iq_wake_select_sl[SinglePort].dest.valid && single_class;
         end
         assign wake_all_bcast_bc[d][w] = single_valid ?
             '{
