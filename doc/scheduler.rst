@@ -154,10 +154,10 @@ The package ``grt_sched_pkg`` holds these tables as named constants, and the wak
      - latency *L*, 0 for a class without a fixed latency
    * - ``ClassDomain``
      - class
-     - domain number of the result (0 integer, 1 FP)
+     - domain number of the result (0 integer, 1 FP, 2 vector)
    * - ``ClassByDest``
      - class
-     - the result domain follows the destination (loads)
+     - the result domain follows the destination (loads, and V2S in the vector build)
    * - ``ClassDivider``
      - class
      - the divider of a divide class, ``NoDivider`` otherwise
@@ -618,6 +618,235 @@ Same-cycle events
    * - two broadcasts of one tag in one cycle, or a broadcast of a ready source's tag
      - cannot happen under the neighbours' rules
 
+Vector build
+------------
+
+The vector build adds a third domain, vector (``GRT_SCHED_VEC``, 2), and two ports with a queue each: V0 (port and queue 8, queue kind VEC) for vector arithmetic and VM0 (port and queue 9, queue kind VMEM) for vector loads and stores.
+You select it with the file list ``rtl/sched/grt_sched_vector.f``, which sets ``GRT_VECTOR``, the define that the rename block's vector build also uses.
+Everything in the sections above holds in the vector build, with the sizes and additions given here, and the scalar build is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Scalar
+     - Vector
+   * - ``NumDomains``
+     - 2
+     - 3
+   * - ``NumSources``
+     - 3
+     - 5
+   * - ``NumPorts``, ``NumQueues``
+     - 8
+     - 10
+   * - ``NumClasses``
+     - 11
+     - 16
+   * - ``VecLoadRecords``
+     - not used
+     - 4, vector loads in flight on VM0
+
+``TagBits`` stays 8 in every domain, and the rename block's 128 vector tags use the lower half of the vector tag space.
+Both new queues have 16 entries and two write ports, like every other queue.
+Vector micro-ops take no shadow slot, so ``NumLoadPorts``, ``SpecBits`` and the load unit are the same as in the scalar build.
+
+Vector classes
+~~~~~~~~~~~~~~
+
+The five new classes use the free codes of the 4-bit class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Queue
+     - Latency *L*
+     - Writeback port
+     - Used for
+   * - ``GRT_CLASS_VALU`` (11)
+     - VEC
+     - 2
+     - vector WB0
+     - vector integer, logic, permute and mask arithmetic
+   * - ``GRT_CLASS_VFMA`` (12)
+     - VEC
+     - 4
+     - vector WB1
+     - vector multiply, FP arithmetic, FMA and convert
+   * - ``GRT_CLASS_V2S`` (13)
+     - VEC
+     - 3
+     - int WB0 for an integer destination, FP WB0 for an FP destination
+     - vector operations with a scalar result (vmv.x.s, vcpop.m, vfirst.m, vfmv.f.s)
+   * - ``GRT_CLASS_VLOAD`` (14)
+     - VMEM
+     - by notice
+     - vector WB2
+     - vector loads of every addressing mode
+   * - ``GRT_CLASS_VSTORE`` (15)
+     - VMEM
+     - none
+     - none
+     - vector stores of every addressing mode
+
+A micro-op's destination must be in the domain of its class: vector for VALU, VFMA and VLOAD, integer or FP for V2S, none for VSTORE.
+Vector loads are not speculative in the sense of load speculation: they complete by notice, take no shadow slot, add no bit to any vector and receive no load status.
+
+Sources
+~~~~~~~
+
+Each queue keeps only the sources its classes use, and dispatch must leave every other source position invalid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Source 0
+     - Source 1
+     - Source 2
+     - Source 3
+     - Source 4
+   * - ALU, MEM, FP
+     - as in the scalar build
+     - as in the scalar build
+     - as in the scalar build
+     - invalid
+     - invalid
+   * - VEC
+     - vector (vs1)
+     - vector (vs2)
+     - vector (vd, the accumulator)
+     - vector (v0, the mask)
+     - integer or FP scalar (rs1 or fs1)
+   * - VMEM
+     - integer (base)
+     - integer (stride)
+     - vector (store data or index)
+     - vector (v0, the mask)
+     - invalid
+
+The domain of a source follows from its position, except for source 4 of a VEC micro-op, which is integer or FP as presented.
+A V2S micro-op must leave source 4 invalid, because the queue keeps one domain bit per entry, which holds the destination's domain for V2S and the scalar source's domain for the other VEC classes.
+On the issue output, every valid source carries its domain, and the destination of a V2S micro-op carries its own domain.
+
+A micro-op with vector sources can still hold speculation bits through a scalar source that a load produced, so vector broadcasts carry vectors and pass through the delay line like every other broadcast.
+
+Writeback ports and eligibility
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The vector domain has six writeback ports and six confirmed wakeups, so ``sched_rename_wakeup_dl`` is indexed [3][6].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Writeback port
+     - Integer domain
+     - FP domain
+     - Vector domain
+   * - WB0
+     - I0 (alu, branch 1), V0 (V2S 3)
+     - F0 (FMA 4), V0 (V2S 3)
+     - V0 (VALU 2)
+   * - WB1 to WB5
+     - as in the scalar build
+     - as in the scalar build
+     - WB1: V0 (VFMA 4). WB2: VM0 (vector loads by notice). WB3 to WB5: none.
+
+Vector WB3 to WB5 have no producer in this build.
+Their buses and confirmed wakeups are never valid, and they are kept so that the vector wakeups match the six vector wakeup ports of the rename block.
+
+V2S shares int WB0 and FP WB0 with ports whose latency to them differs (1 on I0, 4 on F0), so every conflict is visible in the registered reservations.
+The class-readiness rules of the scalar build apply to the new classes, with these results:
+
+* V2S is eligible in cycle *s* when cycle *s* + 3 is free on both int WB0 and FP WB0, because the class readiness does not depend on an entry's destination.
+  Its select reserves that cycle on the writeback port of its destination's domain, int WB0 when it has no destination.
+* Alu and branch micro-ops on I0 are eligible only when cycle *s* + 1 is free on int WB0, which a V2S select of *s* − 2 may have reserved.
+* FMA on F0 stays eligible without a check and reserves cycle *s* + 4 on FP WB0, which blocks a V2S select in *s* + 1.
+* VALU checks and reserves vector WB0 like any class with *L* = 2, and VFMA needs no check.
+* VLOAD is eligible in cycle *s* when at least one of the four vector-load records is free in the registered state.
+* VSTORE is always eligible.
+
+A VEC or VMEM entry lives like a scalar micro-op that is not a load: it is freed at the end of its select cycle when its vector is empty after the masks, and otherwise stays issued until a confirm clears its vector or a cancel returns it to not issued.
+
+Vector-load notices
+~~~~~~~~~~~~~~~~~~~
+
+A vector load selected in cycle *s* and not squashed in *s* takes a free vector-load record at the end of *s* with its destination, its vector and its reorder-buffer index.
+The vector load unit raises a notice on ``vmem_sched_notice_ex`` in cycle *n* with the reorder-buffer index of one vector load in flight, no earlier than *s* + 2.
+The block broadcasts the saved destination on vector WB2 in *n* + 2 (*n* + ``WbNotice`` − 1), and the writeback slot is *n* + 3.
+The notice reserves that slot, which no other result uses.
+The record is cleared at the end of *n*, so a vector load selected in *n* + 1 can take it.
+
+The records follow the divider rules.
+A confirm clears a record's bits, and a record is dropped at the end of a cycle whose cancel mask names one of its bits or whose squash drops its micro-op.
+A notice whose index matches no valid record is ignored, so notices for dropped vector loads have no effect.
+A vector load without a destination takes a record and broadcasts nothing.
+Up to four vector loads can be in flight, and the notices of different loads can come in any order.
+
+The notice has a port of its own rather than a third entry of ``exec_sched_notice_ex``.
+A divider notice names the single record of its divider, while a vector-load notice is matched by index against four records, and a separate port leaves the divider ports and their logic the same in both builds.
+
+Ports of the vector build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``sched_exec_issue_is``
+     - out
+     - ``grt_sched_issue_t [10]``
+     - as in the scalar build, with V0 and VM0 as ports 8 and 9 and five sources per micro-op
+   * - ``vmem_sched_notice_ex``
+     - in
+     - ``grt_rob_ref_t``
+     - notice of a vector load whose result is written back three cycles later, at most one per cycle
+   * - ``sched_rename_wakeup_dl``
+     - out
+     - ``grt_sched_wakeup_t [3][6]``
+     - confirmed wakeups, indexed [domain][port], vector WB3 to WB5 never valid
+   * - ``sched_status_free_qw``
+     - out
+     - ``grt_entry_count_t [10]``
+     - free entries of each queue, 16 after reset
+
+``dispatch_sched_uop_dp`` carries five sources per slot, and every other port has the type and width of the scalar build.
+The neighbours' rules of the scalar build apply, and the vector load unit must also raise exactly one notice for every vector load that was neither cancelled nor squashed, no earlier than two cycles after its select, and none for a vector load dropped before the notice cycle.
+
+Arrival, delay line and timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arrival check, the bus snoop and the delay line cover all three domains.
+A presented source is matched against the six broadcasts and 18 delay-line entries of its own domain, as in the scalar build, so the depth of the match is that of the scalar build plus the choice of domain.
+The vector buses are driven from flops alone, because no vector class has a latency of one.
+No stage is added to the arrival path or to the wakeup-select loop in the vector build.
+
+Vector-build reset and same-cycle events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After reset the vector-load records are empty, the free counts of VEC and VMEM are 16, and no vector wakeup is valid.
+A notice in the reset cycles is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in cycle *c*
+     - Outcome
+   * - notice of a vector load and a cancel or squash that drops its record
+     - the notice is ignored and nothing is broadcast
+   * - notice of a vector load and select of another vector load while every record is held
+     - cannot happen, VLOAD is not eligible until *c* + 1
+   * - notice for a record taken in *c* or *c* − 1
+     - cannot happen under the notice rule
+   * - V2S select and an alu or branch select on I0 that reach int WB0 in one cycle
+     - cannot happen, eligibility reads the registered reservations
+   * - V2S select and an FMA select on F0 that reach FP WB0 in one cycle
+     - cannot happen, for the same reason
+
 Unit boundaries
 ---------------
 
@@ -709,7 +938,7 @@ The file list ``rtl/sched/grt_sched_checkers.f`` adds both to a build, together 
 Build
 -----
 
-The file list ``rtl/sched/grt_sched.f`` holds the block.
+The file list ``rtl/sched/grt_sched.f`` holds the block, and ``rtl/sched/grt_sched_vector.f`` holds its vector build.
 ``make lint`` and ``make elab`` include the ``sched`` build with the top ``grt_sched``, and the lint also covers the block with its checkers (``sched_checkers``).
 
 ``make synth-sched`` synthesizes the block through the OpenROAD flow scripts as the flow variant ``sched``, with the port budgets of ``syn/grt_sched.sdc``, and times the netlist at the slow corner with ``syn/grt_sched_sta.tcl``.

@@ -18,6 +18,10 @@ module grt_sched
     output grt_spec_t                                          sched_exec_confirm_cm,
     // Variable-latency units
     input  grt_rob_ref_t      [  NumDividers-1:0]              exec_sched_notice_ex,
+`ifdef GRT_VECTOR
+    // Vector load unit
+    input  grt_rob_ref_t                                       vmem_sched_notice_ex,
+`endif
     // Branch unit and reorder buffer
     input  grt_rob_ref_t                                       branch_sched_redirect_ex,
     input  grt_rob_ref_t                                       rob_sched_flush_rt,

@@ -2,15 +2,25 @@
 
 package grt_sched_pkg;
 
-  // Widths of the block
-  localparam int unsigned DispatchWidth = 6;
+  // Build selection
+`ifdef GRT_VECTOR
+  localparam int unsigned NumDomains = 3;
+  localparam int unsigned NumSources = 5;
+  localparam int unsigned NumPorts = 10;
+  localparam int unsigned NumClasses = 16;
+`else
   localparam int unsigned NumDomains = 2;
   localparam int unsigned NumSources = 3;
+  localparam int unsigned NumPorts = 8;
+  localparam int unsigned NumClasses = 11;
+`endif
+
+  // Widths of the block
+  localparam int unsigned DispatchWidth = 6;
   localparam int unsigned TagBits = 8;
   localparam int unsigned RobIndexBits = 8;
 
   // Queues and ports, one queue per port
-  localparam int unsigned NumPorts = 8;
   localparam int unsigned NumQueues = NumPorts;
   localparam int unsigned QueueEntries = 16;
   localparam int unsigned QueueWrites = 2;
@@ -32,6 +42,11 @@ package grt_sched_pkg;
   localparam int unsigned NumDividers = 2;
   localparam int unsigned WbNotice = 3;
 
+`ifdef GRT_VECTOR
+  // Vector loads in flight on VM0, each waiting for its notice
+  localparam int unsigned VecLoadRecords = 4;
+`endif
+
   // Fill identifiers of the load pipe
   localparam int unsigned FillIds = 8;
   localparam int unsigned FillPorts = 2;
@@ -47,7 +62,12 @@ package grt_sched_pkg;
 
   typedef enum logic [DomainBits-1:0] {
     GRT_SCHED_INT = 2'd0,
+`ifdef GRT_VECTOR
+    GRT_SCHED_FP  = 2'd1,
+    GRT_SCHED_VEC = 2'd2
+`else
     GRT_SCHED_FP  = 2'd1
+`endif
   } grt_sched_domain_e;
 
   // Micro-op classes
@@ -62,12 +82,33 @@ package grt_sched_pkg;
     GRT_CLASS_FMA    = 4'd7,
     GRT_CLASS_F2I    = 4'd8,
     GRT_CLASS_F2F    = 4'd9,
+`ifdef GRT_VECTOR
+    GRT_CLASS_FDIV   = 4'd10,
+    GRT_CLASS_VALU   = 4'd11,
+    GRT_CLASS_VFMA   = 4'd12,
+    GRT_CLASS_V2S    = 4'd13,
+    GRT_CLASS_VLOAD  = 4'd14,
+    GRT_CLASS_VSTORE = 4'd15
+`else
     GRT_CLASS_FDIV   = 4'd10
+`endif
   } grt_sched_class_e;
 
-  localparam int unsigned NumClasses = 11;
-
   // Execution ports, which are also the queue numbers
+`ifdef GRT_VECTOR
+  typedef enum logic [PortBits-1:0] {
+    GRT_PORT_I0  = 4'd0,
+    GRT_PORT_I1  = 4'd1,
+    GRT_PORT_I2  = 4'd2,
+    GRT_PORT_I3  = 4'd3,
+    GRT_PORT_M0  = 4'd4,
+    GRT_PORT_M1  = 4'd5,
+    GRT_PORT_F0  = 4'd6,
+    GRT_PORT_F1  = 4'd7,
+    GRT_PORT_V0  = 4'd8,
+    GRT_PORT_VM0 = 4'd9
+  } grt_sched_port_e;
+`else
   typedef enum logic [PortBits-1:0] {
     GRT_PORT_I0 = 3'd0,
     GRT_PORT_I1 = 3'd1,
@@ -78,11 +119,12 @@ package grt_sched_pkg;
     GRT_PORT_F0 = 3'd6,
     GRT_PORT_F1 = 3'd7
   } grt_sched_port_e;
+`endif
 
   // ---------------------------------------------------------------------------
   // Port table
   // The wakeup unit builds its routing from these tables alone, so they must agree with
-  // class_queues. ClassDomain numbers the domain of a class's result (0 integer, 1 FP). A class
+  // class_queues. ClassDomain numbers the domain of a class's result (0 integer, 1 FP, 2 vector). A class
   // whose result domain follows its destination (ClassByDest) writes back on PortClassWb in the
   // integer domain and on PortFpWb in the FP domain.
 
@@ -92,6 +134,61 @@ package grt_sched_pkg;
   localparam int unsigned NoLoad = NumLoadPorts;
 
   // verilog_format: off
+`ifdef GRT_VECTOR
+  // Per class                      alu   branch mul   div   i2f   load  store fma   f2i   f2f   fdiv  valu  vfma  v2s   vload vstore
+  localparam int unsigned ClassLatency[NumClasses] = '{
+                                    1,    1,     3,    0,    2,    4,    0,    4,    2,    2,    0,    2,    4,    3,    0,    0};
+  localparam int unsigned ClassDomain[NumClasses] = '{
+                                    0,    0,     0,    0,    1,    0,    0,    1,    0,    1,    1,    2,    2,    0,    2,    0};
+  localparam logic ClassByDest[NumClasses] = '{
+                                    1'b0, 1'b0,  1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
+  localparam int unsigned ClassDivider[NumClasses] = '{
+                                    NoDivider, NoDivider, NoDivider, 0, NoDivider, NoDivider, NoDivider, NoDivider,
+                                    NoDivider, NoDivider, 1, NoDivider, NoDivider, NoDivider, NoDivider, NoDivider};
+
+  // Writeback port of each class on each port, in the class's domain
+  localparam int unsigned PortClassWb[NumPorts][NumClasses] = '{
+      // alu   branch mul   div   i2f   load  store fma   f2i   f2f   fdiv  valu  vfma  v2s   vload vstore
+      '{0,    0,     NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // I0
+      '{1,    1,     NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // I1
+      '{2,    NoWb,  2,    NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // I2
+      '{3,    NoWb,  NoWb, 3,    4,    NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // I3
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, 4,    NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // M0
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, 5,    NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // M1
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, NoWb, NoWb, 0,    3,    NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb},  // F0
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, NoWb, NoWb, 1,    NoWb, 1,    5,    NoWb, NoWb, NoWb, NoWb, NoWb},  // F1
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, 0,    1,    0,    NoWb, NoWb},  // V0
+      '{NoWb, NoWb,  NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, NoWb, 2,    NoWb}   // VM0
+  };
+
+  // Per port                                     I0    I1    I2    I3    M0    M1    F0    F1    V0    VM0
+  localparam int unsigned PortFpWb[NumPorts]   = '{NoWb, NoWb, NoWb, NoWb, 2,    3,    NoWb, NoWb, 0,    NoWb};
+  localparam logic        PortSingle[NumPorts] = '{1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+
+  // Per divider
+  localparam int unsigned       DividerPort[NumDividers]  = '{3,             7};  // I3, F1
+  localparam grt_sched_class_e  DividerClass[NumDividers] = '{GRT_CLASS_DIV, GRT_CLASS_FDIV};
+
+  // Per broadcast bus: the port of its single-cycle results, the load port of its loads, and
+  // the depth of its latency pipeline
+  // Vector WB3 to WB5 have no producer, and their buses and wakeups stay invalid.
+  localparam int unsigned BusSinglePort[NumDomains][WbPorts] = '{
+      // WB0    WB1     WB2     WB3     WB4     WB5
+      '{0,      1,      2,      3,      NoPort, NoPort},  // int
+      '{NoPort, NoPort, NoPort, NoPort, NoPort, NoPort},  // FP
+      '{NoPort, NoPort, NoPort, NoPort, NoPort, NoPort}   // vector
+  };
+  localparam int unsigned BusLoadPort[NumDomains][WbPorts] = '{
+      '{NoLoad, NoLoad, NoLoad, NoLoad, 0,      1},       // int
+      '{NoLoad, NoLoad, 0,      1,      NoLoad, NoLoad},  // FP
+      '{NoLoad, NoLoad, NoLoad, NoLoad, NoLoad, NoLoad}   // vector
+  };
+  localparam int unsigned BusDepth[NumDomains][WbPorts] = '{
+      '{2,      0,      2,      2,      0,      0},       // int
+      '{3,      3,      0,      0,      1,      2},       // FP
+      '{1,      3,      2,      0,      0,      0}        // vector
+  };
+`else
   // Per class                      alu   branch mul   div   i2f   load  store fma   f2i   f2f   fdiv
   localparam int unsigned ClassLatency[NumClasses] = '{
                                     1,    1,     3,    0,    2,    4,    0,    4,    2,    2,    0};
@@ -139,6 +236,7 @@ package grt_sched_pkg;
       '{0,      0,      2,      2,      0,      0},       // int
       '{3,      3,      0,      0,      1,      2}        // FP
   };
+`endif
   // verilog_format: on
 
   // Load status kinds
@@ -304,6 +402,29 @@ package grt_sched_pkg;
   endfunction
 
   // Queues that may take a class
+`ifdef GRT_VECTOR
+  function automatic grt_queue_mask_t class_queues(grt_sched_class_e op_class);
+    unique case (op_class)
+      GRT_CLASS_ALU:    return 10'b00_0000_1111;
+      GRT_CLASS_BRANCH: return 10'b00_0000_0011;
+      GRT_CLASS_MUL:    return 10'b00_0000_0100;
+      GRT_CLASS_DIV:    return 10'b00_0000_1000;
+      GRT_CLASS_I2F:    return 10'b00_0000_1000;
+      GRT_CLASS_LOAD:   return 10'b00_0011_0000;
+      GRT_CLASS_STORE:  return 10'b00_0011_0000;
+      GRT_CLASS_FMA:    return 10'b00_1100_0000;
+      GRT_CLASS_F2I:    return 10'b00_0100_0000;
+      GRT_CLASS_F2F:    return 10'b00_1000_0000;
+      GRT_CLASS_FDIV:   return 10'b00_1000_0000;
+      GRT_CLASS_VALU:   return 10'b01_0000_0000;
+      GRT_CLASS_VFMA:   return 10'b01_0000_0000;
+      GRT_CLASS_V2S:    return 10'b01_0000_0000;
+      GRT_CLASS_VLOAD:  return 10'b10_0000_0000;
+      GRT_CLASS_VSTORE: return 10'b10_0000_0000;
+      default:          return '0;
+    endcase
+  endfunction
+`else
   function automatic grt_queue_mask_t class_queues(grt_sched_class_e op_class);
     unique case (op_class)
       GRT_CLASS_ALU:    return 8'b0000_1111;
@@ -320,6 +441,8 @@ package grt_sched_pkg;
       default:          return '0;
     endcase
   endfunction
+
+`endif
 
   // Fixed latency from select to the first dependent select, zero for none or variable
   function automatic int unsigned class_latency(grt_sched_class_e op_class);
