@@ -31,7 +31,15 @@ module grt_iq
 
   localparam bit IsMem = (Port == GRT_PORT_M0) || (Port == GRT_PORT_M1);
   localparam bit IsFp = (Port == GRT_PORT_F0) || (Port == GRT_PORT_F1);
-  localparam int unsigned EntrySources = IsFp ? 3 : 2;
+`ifdef GRT_VECTOR
+  localparam bit IsVec = Port == GRT_PORT_V0;
+  localparam bit IsVecMem = Port == GRT_PORT_VM0;
+`else
+  localparam bit IsVec = 1'b0;
+  localparam bit IsVecMem = 1'b0;
+`endif
+  localparam bit HasDomainBit = IsMem || IsVec;
+  localparam int unsigned EntrySources = IsVec ? 5 : IsVecMem ? 4 : IsFp ? 3 : 2;
   localparam int unsigned NumEntries = QueueEntries;
 
   // Classes this queue takes, in class order
@@ -87,6 +95,11 @@ module grt_iq
   localparam class_code_t LoadCode = load_code();
   // verilator coverage_on
 
+  // Classes whose destination domain the entry's domain bit gives
+  function automatic logic class_by_dest(grt_sched_class_e op_class);
+    return (int'(op_class) < NumClasses) && ClassByDest[op_class];
+  endfunction
+
   // Number a class by its place in the list
   function automatic class_code_t class_encode(grt_sched_class_e op_class);
     class_code_t code;
@@ -98,6 +111,25 @@ module grt_iq
   endfunction
 
   // Destination domain of the classes outside the memory queues
+`ifdef GRT_VECTOR
+  function automatic grt_sched_domain_e class_dest_domain(grt_sched_class_e op_class);
+    if (op_class inside {GRT_CLASS_VALU, GRT_CLASS_VFMA, GRT_CLASS_VLOAD}) begin
+      return GRT_SCHED_VEC;
+    end
+    return (op_class inside {GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV}) ?
+        GRT_SCHED_FP : GRT_SCHED_INT;
+  endfunction
+
+  // Source domains by queue kind
+  // The memory data source and the vector scalar source take the entry's domain bit.
+  function automatic grt_sched_domain_e source_domain(int unsigned source, logic data_fp);
+    if ((IsVec && source < 4) || (IsVecMem && source >= 2)) begin
+      return GRT_SCHED_VEC;
+    end
+    return (IsFp || (IsMem && source == 1 && data_fp) || (IsVec && data_fp)) ? GRT_SCHED_FP :
+        GRT_SCHED_INT;
+  endfunction
+`else
   function automatic grt_sched_domain_e class_dest_domain(grt_sched_class_e op_class);
     return (op_class inside {GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV}) ?
         GRT_SCHED_FP : GRT_SCHED_INT;
@@ -107,6 +139,7 @@ module grt_iq
   function automatic grt_sched_domain_e source_domain(int unsigned source, logic data_fp);
     return (IsFp || (IsMem && source == 1 && data_fp)) ? GRT_SCHED_FP : GRT_SCHED_INT;
   endfunction
+`endif
 
   // ---------------------------------------------------------------------------
   // Entry storage
@@ -137,9 +170,10 @@ module grt_iq
   // Payload
   // Payload flops carry no reset, because every field is written with its entry and read only
   // while the entry is valid. A memory entry keeps one domain bit, the load destination's or the
-  // store data's, since no memory micro-op has both in different domains. The track field holds
-  // the shadow slot while a load waits for its status and the fill identifier while it waits for
-  // its fill.
+  // store data's, since no memory micro-op has both in different domains. A vector entry keeps
+  // it for its scalar source, or for the destination of V2S, which has no scalar source. The track
+  // field holds the shadow slot while a load waits for its status and the fill identifier while
+  // it waits for its fill.
   fixed_t           [    NumEntries-1:0]                 entry_fixed_q;
   source_group_t    [    NumEntries-1:0]                 entry_source_q;
   logic             [    NumEntries-1:0]                 entry_data_fp_q;
@@ -188,6 +222,13 @@ module grt_iq
       write_fixed_qw[k].dest_tag = entry.dest.tag;
       write_data_fp_qw[k] = entry.dest.valid ? (entry.dest.domain == GRT_SCHED_FP) :
           (entry.src[1].domain == GRT_SCHED_FP);
+`ifdef GRT_VECTOR
+      if (IsVec) begin
+        write_data_fp_qw[k] = (entry.op_class == GRT_CLASS_V2S) ?
+            (entry.dest.valid && entry.dest.domain == GRT_SCHED_FP) :
+            (entry.src[4].domain == GRT_SCHED_FP);
+      end
+`endif
       for (int unsigned s = 0; s < EntrySources; s++) begin
         write_source_qw[k][s].valid = entry.src[s].valid;
         write_source_qw[k][s].tag   = entry.src[s].tag;
@@ -273,6 +314,9 @@ module grt_iq
   logic                               select_data_fp_sl;
   grt_spec_t                          select_spec_sl;
   grt_sched_class_e                   select_class_sl;
+  grt_sched_domain_e                  select_bit_domain_sl;
+  grt_sched_domain_e                  select_class_domain_sl;
+  logic                               select_by_bit_sl;
   grt_sched_domain_e                  select_dest_domain_sl;
 
   // Every input of the request comes from flops, so the request is ready early in the cycle
@@ -306,10 +350,10 @@ module grt_iq
 
   assign select_valid_sl = |entry_request_sl;
   assign select_class_sl = grt_sched_class_e'(PortClassList[select_fixed_sl.code]);
-  assign select_dest_domain_sl = IsMem ? (select_data_fp_sl ? GRT_SCHED_FP : GRT_SCHED_INT) :
-      class_dest_domain(
-      select_class_sl
-  );
+  assign select_bit_domain_sl = select_data_fp_sl ? GRT_SCHED_FP : GRT_SCHED_INT;
+  assign select_class_domain_sl = class_dest_domain(select_class_sl);
+  assign select_by_bit_sl = IsMem || (IsVec && class_by_dest(select_class_sl));
+  assign select_dest_domain_sl = select_by_bit_sl ? select_bit_domain_sl : select_class_domain_sl;
 
   always_comb begin
     iq_wake_select_sl             = '0;
@@ -516,11 +560,6 @@ module grt_iq
 
     always_ff @(posedge clk_i) begin
       for (int unsigned i = 0; i < NumEntries; i++) begin
-        if (entry_write_first_qw[i]) begin
-          entry_data_fp_q[i] <= write_data_fp_qw[0];
-        end else if (entry_write_second_qw[i]) begin
-          entry_data_fp_q[i] <= write_data_fp_qw[1];
-        end
         if (entry_track_enable[i]) begin
           entry_track_q[i] <= entry_track_next[i];
         end
@@ -531,12 +570,29 @@ module grt_iq
 
     assign entry_status_wait_q = '0;
     assign entry_fill_wait_q = '0;
-    assign entry_data_fp_q = '0;
     assign entry_track_q = '0;
 
-    assign unused_load = ^{load_iq_slot_sl, load_iq_result_cm, mem_iq_fill_ls, write_data_fp_qw,
+    assign unused_load = ^{load_iq_slot_sl, load_iq_result_cm, mem_iq_fill_ls,
                            entry_status_wait_next, entry_fill_wait_next, entry_track_enable,
                            entry_track_next};
+  end
+
+  // Domain bit of the memory and vector entries
+  if (HasDomainBit) begin : g_domain_bit
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < NumEntries; i++) begin
+        if (entry_write_first_qw[i]) begin
+          entry_data_fp_q[i] <= write_data_fp_qw[0];
+        end else if (entry_write_second_qw[i]) begin
+          entry_data_fp_q[i] <= write_data_fp_qw[1];
+        end
+      end
+    end
+  end else begin : g_no_domain_bit
+    logic unused_domain_bit;
+
+    assign entry_data_fp_q   = '0;
+    assign unused_domain_bit = ^write_data_fp_qw;
   end
 
   // ---------------------------------------------------------------------------

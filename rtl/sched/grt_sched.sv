@@ -104,6 +104,9 @@ module grt_sched
       .iq_wake_select_sl     (iq_wake_select_sl),
       .load_wake_slot_sl     (load_all_slot_sl),
       .exec_wake_notice_ex   (exec_sched_notice_ex),
+`ifdef GRT_VECTOR
+      .vmem_wake_notice_ex   (vmem_sched_notice_ex),
+`endif
       .load_wake_cancel_cm   (load_all_cancel_cm),
       .load_wake_confirm_cm  (load_all_confirm_cm),
       .sched_wake_squash_ex  (sched_all_squash_ex),

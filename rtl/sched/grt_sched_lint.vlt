@@ -3,7 +3,6 @@
 // The shared package also gives sizes that only the checkers read, or none of the RTL yet
 lint_off -rule UNUSEDPARAM -file "*/grt_sched_pkg.sv" -match "*'EntryBits'*"
 lint_off -rule UNUSEDPARAM -file "*/grt_sched_pkg.sv" -match "*'ReserveDepth'*"
-lint_off -rule UNUSEDPARAM -file "*/grt_sched_pkg.sv" -match "*'WbPortBits'*"
 // A queue derives a source's domain from its position, so it drops the domain that the shared
 // snoop rule of the package returns
 lint_off -rule UNUSEDSIGNAL -file "*/grt_iq.sv" -match "*'woken'*"

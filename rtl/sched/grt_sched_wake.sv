@@ -10,6 +10,9 @@ module grt_sched_wake
     input grt_shadow_slot_t [NumLoadPorts-1:0] load_wake_slot_sl,
     // Variable-latency notices
     input grt_rob_ref_t [NumDividers-1:0] exec_wake_notice_ex,
+`ifdef GRT_VECTOR
+    input grt_rob_ref_t vmem_wake_notice_ex,
+`endif
     // Masks and squash of this cycle
     input grt_spec_t load_wake_cancel_cm,
     input grt_spec_t load_wake_confirm_cm,
@@ -56,6 +59,16 @@ module grt_sched_wake
 
   typedef logic [ReserveBits:1] reserve_t;
 
+  // Writeback port and latency-pipeline stage of a select
+  localparam int unsigned StageBits = $clog2(MaxFixedLatency);
+
+  typedef struct packed {
+    logic                  timed;
+    logic [DomainBits-1:0] domain;
+    logic [WbPortBits-1:0] wb;
+    logic [StageBits-1:0]  stage;
+  } route_t;
+
   // Check sizes
   // The live-bit layout below assumes masks in X+5, a broadcast in X+3 and three delay stages.
   if (WbNotice < 2 || WbNotice > ReserveBits + 1 || DelayStages != 3 || MaxFixedLatency != 4
@@ -78,6 +91,11 @@ module grt_sched_wake
   function automatic logic fixed_result(int unsigned port, int unsigned op_class);
     return PortClassWb[port][op_class] != NoWb && ClassLatency[op_class] > 0
         && op_class != int'(GRT_CLASS_LOAD);
+  endfunction
+
+  // True for a result that goes to the FP port of a class that follows its destination
+  function automatic logic fp_result(int unsigned op_class, grt_sched_dest_t dest);
+    return ClassByDest[op_class] && dest.valid && dest.domain == GRT_SCHED_FP;
   endfunction
 
   // True for a select of the given class
@@ -219,6 +237,117 @@ module grt_sched_wake
     end
   end
 
+`ifdef GRT_VECTOR
+  // ---------------------------------------------------------------------------
+  // Vector-load records
+  // A record follows the divider rules, and a notice is matched against every record by index.
+
+  localparam int unsigned VecLoadDomain = int'(GRT_SCHED_VEC);
+  localparam int unsigned VecLoadWb = result_wb_port(GRT_PORT_VM0, GRT_CLASS_VLOAD, GRT_SCHED_VEC);
+
+  logic        [VecLoadRecords-1:0] vload_valid_q;
+  logic        [VecLoadRecords-1:0] vload_valid_d;
+  logic        [VecLoadRecords-1:0] vload_free;
+  logic        [VecLoadRecords-1:0] vload_take;
+  logic        [VecLoadRecords-1:0] vload_hit;
+  logic        [VecLoadRecords-1:0] vload_live;
+  logic        [VecLoadRecords-1:0] vload_enable;
+  divide_t     [VecLoadRecords-1:0] vload_q;
+  divide_t     [VecLoadRecords-1:0] vload_d;
+  grt_rob_t    [VecLoadRecords-1:0] vload_rob;
+  grt_spec_t   [VecLoadRecords-1:0] vload_spec;
+  grt_select_t                      vload_select;
+  logic                             vload_class;
+  logic                             vload_start;
+  logic                             vload_notice_valid;
+  divide_t                          vload_notice;
+
+  // Take the lowest free record for a vector load selected now
+  assign vload_select = iq_wake_select_sl[GRT_PORT_VM0];
+  assign vload_class  = selected(vload_select, int'(GRT_CLASS_VLOAD));
+  assign vload_start  = vload_class && !squashed(vload_select.rob, sched_wake_squash_ex);
+  assign vload_free   = ~vload_valid_q;
+  assign vload_take   = {VecLoadRecords{vload_start}} & vload_free & (~vload_free + 1'b1);
+
+  always_comb begin
+    vload_notice_valid = 1'b0;
+    vload_notice = '0;
+    for (int unsigned r = 0; r < VecLoadRecords; r++) begin
+      vload_rob[r] = vload_q[r].rob;
+      vload_spec[r] = place(vload_q[r].source, mask_slot);
+
+      // Match the notice
+      vload_hit[r] = vload_valid_q[r] && vmem_wake_notice_ex.valid
+          && (vmem_wake_notice_ex.rob == vload_rob[r]);
+      vload_notice_valid |= survives(
+          vload_hit[r] && vload_q[r].dest.valid,
+          vload_spec[r],
+          vload_rob[r],
+          load_wake_cancel_cm,
+          sched_wake_squash_ex
+      );
+      vload_notice |= {$bits(divide_t) {vload_hit[r]}} & vload_q[r];
+
+      // Start, age and end the record
+      vload_live[r] = survives(vload_valid_q[r], vload_spec[r], vload_rob[r], load_wake_cancel_cm,
+                               sched_wake_squash_ex);
+      vload_valid_d[r] = vload_take[r] || (vload_live[r] && !vload_hit[r]);
+      vload_enable[r] = vload_take[r] || vload_valid_q[r];
+      vload_d[r] = '{dest: vload_q[r].dest, rob: vload_q[r].rob, source: '0};
+      if (vload_take[r]) begin
+        vload_d[r] = '{
+            dest: vload_select.dest,
+            rob: vload_select.rob,
+            source: pick(vload_select.spec, status_slot)
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vload_valid_q <= '0;
+    end else begin
+      vload_valid_q <= vload_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < VecLoadRecords; r++) begin
+      if (vload_enable[r]) begin
+        vload_q[r] <= vload_d[r];
+      end
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Routes of the selects with a latency above one
+
+  route_t [NumPorts-1:0] route_sl;
+
+  // Look up the writeback port and pipeline stage of each select once
+  // The domain comes from the class, so that a micro-op without a destination still
+  // reserves its slot on the right port.
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      route_sl[p] = '0;
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (fixed_result(p, c) && ClassLatency[c] > 1 && selected(iq_wake_select_sl[p], c)) begin
+          route_sl[p].timed = 1'b1;
+          route_sl[p].stage = StageBits'(ClassLatency[c] - 2);
+          if (fp_result(c, iq_wake_select_sl[p].dest)) begin
+            route_sl[p].domain = DomainBits'(GRT_SCHED_FP);
+            route_sl[p].wb = WbPortBits'(PortFpWb[p]);
+          end else begin
+            route_sl[p].domain = DomainBits'(ClassDomain[c]);
+            route_sl[p].wb = WbPortBits'(PortClassWb[p][c]);
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Writeback slot reservations
 
@@ -226,8 +355,6 @@ module grt_sched_wake
   reserve_t [NumDomains-1:0][WbPorts-1:0] reserve_d;
 
   // Reserve each fixed result's slot and each notice's slot
-  // The domain comes from the class, so that a micro-op without a destination still
-  // reserves its slot on the right port.
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
       for (int unsigned w = 0; w < WbPorts; w++) begin
@@ -235,11 +362,8 @@ module grt_sched_wake
       end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        automatic logic fixed = fixed_result(p, c);
-        if (fixed && ClassLatency[c] > 1 && selected(iq_wake_select_sl[p], c)) begin
-          reserve_d[ClassDomain[c]][PortClassWb[p][c]][ClassLatency[c]-1] = 1'b1;
-        end
+      if (route_sl[p].timed) begin
+        reserve_d[route_sl[p].domain][route_sl[p].wb][route_sl[p].stage+1] = 1'b1;
       end
     end
     for (int unsigned i = 0; i < NumDividers; i++) begin
@@ -248,6 +372,11 @@ module grt_sched_wake
             WbNotice-1] = 1'b1;
       end
     end
+`ifdef GRT_VECTOR
+    if (|vload_hit) begin
+      reserve_d[VecLoadDomain][VecLoadWb][WbNotice-1] = 1'b1;
+    end
+`endif
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -271,12 +400,19 @@ module grt_sched_wake
           wake_iq_class_ready_sl[p][c] = !divide_valid_q[ClassDivider[c]];
         end else if (!fixed || ClassLatency[c] > ReserveBits) begin
           wake_iq_class_ready_sl[p][c] = 1'b1;
+        end else if (ClassByDest[c]) begin
+          wake_iq_class_ready_sl[p][c] =
+              !reserve_q[ClassDomain[c]][PortClassWb[p][c]][ClassLatency[c]]
+              && !reserve_q[GRT_SCHED_FP][PortFpWb[p]][ClassLatency[c]];
         end else begin
           wake_iq_class_ready_sl[p][c] =
               !reserve_q[ClassDomain[c]][PortClassWb[p][c]][ClassLatency[c]];
         end
       end
     end
+`ifdef GRT_VECTOR
+    wake_iq_class_ready_sl[GRT_PORT_VM0][GRT_CLASS_VLOAD] = !(&vload_valid_q);
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -380,16 +516,11 @@ module grt_sched_wake
             automatic payload_t entry = '{tag: pending_now[j+1].tag, rob: pending_now[j+1].rob};
             pending_source_d[j] = '0;
             for (int unsigned p = 0; p < NumPorts; p++) begin
-              for (int unsigned c = 0; c < NumClasses; c++) begin
-                automatic logic fixed = fixed_result(p, c);
-                automatic logic routed = ClassDomain[c] == d && PortClassWb[p][c] == w;
-                automatic logic taken = selected(iq_wake_select_sl[p], c);
-                if (fixed && routed && ClassLatency[c] == j + 2 && taken
-                    && iq_wake_select_sl[p].dest.valid) begin
-                  entry_valid = !squashed(iq_wake_select_sl[p].rob, sched_wake_squash_ex);
-                  entry = '{tag: iq_wake_select_sl[p].dest.tag, rob: iq_wake_select_sl[p].rob};
-                  pending_source_d[j] = pick(iq_wake_select_sl[p].spec, status_slot);
-                end
+              if (route_sl[p].timed && route_sl[p].domain == d && route_sl[p].wb == w
+                  && route_sl[p].stage == StageBits'(j) && iq_wake_select_sl[p].dest.valid) begin
+                entry_valid = !squashed(iq_wake_select_sl[p].rob, sched_wake_squash_ex);
+                entry = '{tag: iq_wake_select_sl[p].dest.tag, rob: iq_wake_select_sl[p].rob};
+                pending_source_d[j] = pick(iq_wake_select_sl[p].spec, status_slot);
               end
             end
             for (int unsigned i = 0; i < NumDividers; i++) begin
@@ -399,6 +530,12 @@ module grt_sched_wake
                 entry = '{tag: divide_q[i].dest.tag, rob: divide_q[i].rob};
               end
             end
+`ifdef GRT_VECTOR
+            if (j + 2 == WbNotice && d == VecLoadDomain && w == VecLoadWb && vload_notice_valid) begin
+              entry_valid = 1'b1;
+              entry = '{tag: vload_notice.dest.tag, rob: vload_notice.rob};
+            end
+`endif
             pending_valid_d[j] = entry_valid;
             pending_d[j] = entry;
           end
