@@ -39,13 +39,29 @@ module grt_iq_checker
 
   localparam bit IsMem = (Port == GRT_PORT_M0) || (Port == GRT_PORT_M1);
   localparam bit IsFp = (Port == GRT_PORT_F0) || (Port == GRT_PORT_F1);
-  localparam int unsigned EntrySources = IsFp ? 3 : 2;
+`ifdef GRT_VECTOR
+  localparam bit IsVec = Port == GRT_PORT_V0;
+  localparam bit IsVecMem = Port == GRT_PORT_VM0;
+`else
+  localparam bit IsVec = 1'b0;
+  localparam bit IsVecMem = 1'b0;
+`endif
+  localparam int unsigned EntrySources = IsVec ? 5 : IsVecMem ? 4 : IsFp ? 3 : 2;
   localparam int unsigned CountBits = $clog2(Entries + 1);
 
   function automatic logic port_takes(grt_sched_class_e op_class);
     grt_queue_mask_t queues;
     queues = class_queues(op_class);
     return queues[Port];
+  endfunction
+
+  // Vector domain and the classes whose destination gives their result domain
+  function automatic logic vector_domain(grt_sched_domain_e domain);
+    return int'(domain) == 2;
+  endfunction
+
+  function automatic logic by_dest(grt_sched_class_e op_class);
+    return (int'(op_class) < NumClasses) && ClassByDest[op_class];
   endfunction
 
   /* verilator lint_off SYNCASYNCNET */
@@ -200,7 +216,25 @@ module grt_iq_checker
 
     // Domains that the entry does not store must follow the queue kind and class
     for (genvar s = 0; s < EntrySources; s++) begin : g_domain
-      if (IsFp) begin : g_fp
+`ifdef GRT_VECTOR
+      localparam bit VectorSource = (IsVec && s < 4) || (IsVecMem && s >= 2);
+      localparam bit ScalarSource = IsVec && s == 4;
+`else
+      localparam bit VectorSource = 1'b0;
+      localparam bit ScalarSource = 1'b0;
+`endif
+      if (VectorSource) begin : g_vector
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            dispatch_iq_write_qw[k].valid && entry.src[s].valid |-> vector_domain(
+            entry.src[s].domain
+        ))
+        else $error("write port %0d: source %0d of a vector queue is not a vector", k, s);
+      end else if (ScalarSource) begin : g_scalar
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            dispatch_iq_write_qw[k].valid && entry.src[s].valid |->
+            entry.src[s].domain inside {GRT_SCHED_INT, GRT_SCHED_FP})
+        else $error("write port %0d: scalar source %0d is neither integer nor FP", k, s);
+      end else if (IsFp) begin : g_fp
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             dispatch_iq_write_qw[k].valid && entry.src[s].valid |-> entry.src[s].domain == GRT_SCHED_FP)
         else $error("write port %0d: source %0d of an FP queue is not FP", k, s);
@@ -211,7 +245,24 @@ module grt_iq_checker
       end
     end
 
-    if (IsMem) begin : g_data
+    if (IsVec || IsVecMem) begin : g_vector_dest
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          dispatch_iq_write_qw[k].valid && entry.dest.valid |->
+          vector_domain(
+          entry.dest.domain
+      ) == !by_dest(
+          entry.op_class
+      ))
+      else
+        $error("write port %0d: destination domain does not follow class %0d", k, entry.op_class);
+
+      // The entry's one domain bit holds the destination's domain for V2S
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          dispatch_iq_write_qw[k].valid && by_dest(
+          entry.op_class
+      ) |-> !entry.src[4].valid)
+      else $error("write port %0d: V2S with a scalar source", k);
+    end else if (IsMem) begin : g_data
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           dispatch_iq_write_qw[k].valid && entry.dest.valid && entry.src[1].valid |->
           entry.dest.domain == entry.src[1].domain)

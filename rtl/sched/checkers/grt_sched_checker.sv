@@ -11,6 +11,9 @@ module grt_sched_checker
     input grt_spec_t sched_exec_cancel_cm,
     input grt_spec_t sched_exec_confirm_cm,
     input grt_rob_ref_t [NumDividers-1:0] exec_sched_notice_ex,
+`ifdef GRT_VECTOR
+    input grt_rob_ref_t vmem_sched_notice_ex,
+`endif
     input grt_sched_wakeup_t [NumDomains-1:0][WbPorts-1:0] sched_rename_wakeup_dl,
     input grt_squash_t sched_all_squash_ex,
     input grt_select_t [NumPorts-1:0] iq_wake_select_sl,
@@ -34,6 +37,12 @@ module grt_sched_checker
     grt_rob_t         rob;
     grt_shadow_slot_t slot;
   } load_record_t;
+
+  typedef struct packed {
+    logic      valid;
+    grt_rob_t  rob;
+    grt_spec_t spec;
+  } vload_record_t;
 
   // Cycles since reset
   // A simulation that starts with the reset low has no reset edge, so the flops take their
@@ -142,10 +151,13 @@ module grt_sched_checker
       unique case (select.op_class)
         GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV: domain = 1;
         GRT_CLASS_LOAD: domain = (select.dest.domain == GRT_SCHED_FP) ? 1 : 0;
+`ifdef GRT_VECTOR
+        GRT_CLASS_V2S: domain = (select.dest.domain == GRT_SCHED_FP) ? 1 : 0;
+        GRT_CLASS_VALU, GRT_CLASS_VFMA, GRT_CLASS_VLOAD: domain = 2;
+`endif
         default: domain = 0;
       endcase
-      wb = result_wb_port(grt_sched_port_e'(port), select.op_class,
-                          domain != 0 ? GRT_SCHED_FP : GRT_SCHED_INT);
+      wb = result_wb_port(grt_sched_port_e'(port), select.op_class, grt_sched_domain_e'(domain));
       if (select.valid && select.dest.valid && latency != 0) begin
         slot_clash |= slot_new[domain][wb][latency] || slot_taken_q[domain][wb][latency];
         slot_new[domain][wb][latency] = 1'b1;
@@ -163,6 +175,76 @@ module grt_sched_checker
       end
     end
   end
+
+`ifdef GRT_VECTOR
+  // Vector loads in flight
+  // The checker keeps its own records, takes the slot of each accepted notice and checks that
+  // a vector load is selected only while a record is free.
+  vload_record_t [VecLoadRecords-1:0] vload_q;
+  vload_record_t [VecLoadRecords-1:0] vload_d;
+  logic                               vload_full;
+  logic                               vload_slot_clash;
+
+  always_comb begin
+    automatic int unsigned wb = result_wb_port(GRT_PORT_VM0, GRT_CLASS_VLOAD, GRT_SCHED_VEC);
+    automatic logic placed = 1'b0;
+    vload_d = vload_q;
+    vload_full = 1'b1;
+    vload_slot_clash = 1'b0;
+    for (int record = 0; record < VecLoadRecords; record++) begin
+      vload_full &= vload_q[record].valid;
+      if (vload_q[record].valid && vmem_sched_notice_ex.valid
+          && vmem_sched_notice_ex.rob == vload_q[record].rob) begin
+        if ((vload_q[record].spec & sched_exec_cancel_cm) == '0 && !squashed(
+                vload_q[record].rob, sched_all_squash_ex
+            )) begin
+          vload_slot_clash |= slot_taken_q[GRT_SCHED_VEC][wb][WbNotice];
+        end
+        vload_d[record].valid = 1'b0;
+      end
+      if ((vload_q[record].spec & sched_exec_cancel_cm) != '0 || squashed(
+              vload_q[record].rob, sched_all_squash_ex
+          )) begin
+        vload_d[record].valid = 1'b0;
+      end
+      vload_d[record].spec &= ~sched_exec_confirm_cm;
+    end
+    if (iq_wake_select_sl[GRT_PORT_VM0].valid
+        && iq_wake_select_sl[GRT_PORT_VM0].op_class == GRT_CLASS_VLOAD
+        && !squashed(
+            iq_wake_select_sl[GRT_PORT_VM0].rob, sched_all_squash_ex
+        )) begin
+      for (int record = 0; record < VecLoadRecords; record++) begin
+        if (!vload_q[record].valid && !placed) begin
+          vload_d[record] = '{
+              valid: 1'b1,
+              rob: iq_wake_select_sl[GRT_PORT_VM0].rob,
+              spec: iq_wake_select_sl[GRT_PORT_VM0].spec
+          };
+          placed = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vload_q <= '0;
+    end else begin
+      vload_q <= vload_d;
+    end
+  end
+
+  a_vload_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iq_wake_select_sl[GRT_PORT_VM0].valid
+      && iq_wake_select_sl[GRT_PORT_VM0].op_class == GRT_CLASS_VLOAD |-> !vload_full)
+  else $error("vector load selected while four vector loads are in flight");
+
+  a_vload_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !vload_slot_clash)
+  else $error("vector-load notice on a writeback slot that is already taken");
+`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,6 +447,9 @@ bind grt_sched grt_sched_checker u_grt_sched_checker (
     .sched_exec_cancel_cm   (sched_exec_cancel_cm),
     .sched_exec_confirm_cm  (sched_exec_confirm_cm),
     .exec_sched_notice_ex   (exec_sched_notice_ex),
+`ifdef GRT_VECTOR
+    .vmem_sched_notice_ex   (vmem_sched_notice_ex),
+`endif
     .sched_rename_wakeup_dl (sched_rename_wakeup_dl),
     .sched_all_squash_ex    (sched_all_squash_ex),
     .iq_wake_select_sl      (iq_wake_select_sl),

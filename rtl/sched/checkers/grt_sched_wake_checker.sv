@@ -3,16 +3,23 @@
 module grt_sched_wake_checker
   import grt_sched_pkg::*;
 (
-    input logic                                                              clk_i,
-    input logic                                                              rst_ni,
-    input grt_select_t       [    NumPorts-1:0]                              iq_wake_select_sl,
-    input grt_shadow_slot_t  [NumLoadPorts-1:0]                              load_wake_slot_sl,
-    input grt_spec_t                                                         load_wake_cancel_cm,
-    input grt_spec_t                                                         load_wake_confirm_cm,
-    input grt_class_mask_t   [    NumPorts-1:0]                              wake_iq_class_ready_sl,
-    input grt_sched_wakeup_t [  NumDomains-1:0][   WbPorts-1:0]              sched_rename_wakeup_dl,
-    input grt_bcast_t        [ DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] delay_d,
-    input logic              [ NumDividers-1:0]                              notice_hit
+    input logic clk_i,
+    input logic rst_ni,
+    input grt_select_t [NumPorts-1:0] iq_wake_select_sl,
+    input grt_shadow_slot_t [NumLoadPorts-1:0] load_wake_slot_sl,
+    input grt_spec_t load_wake_cancel_cm,
+    input grt_spec_t load_wake_confirm_cm,
+    input grt_class_mask_t [NumPorts-1:0] wake_iq_class_ready_sl,
+    input grt_sched_wakeup_t [NumDomains-1:0][WbPorts-1:0] sched_rename_wakeup_dl,
+    input grt_bcast_t [DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] delay_d,
+`ifdef GRT_VECTOR
+    input grt_squash_t sched_wake_squash_ex,
+    input logic [VecLoadRecords-1:0] vload_valid_q,
+    input logic [VecLoadRecords-1:0] vload_hit,
+    input grt_rob_t [VecLoadRecords-1:0] vload_rob,
+    input grt_spec_t [VecLoadRecords-1:0] vload_spec,
+`endif
+    input logic [NumDividers-1:0] notice_hit
 );
 
   // Landing bit k in cycle t stands for a result in cycle t+k
@@ -35,6 +42,11 @@ module grt_sched_wake_checker
     case (op_class)
       GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV: return int'(GRT_SCHED_FP);
       GRT_CLASS_LOAD: return int'(dest_domain);
+`ifdef GRT_VECTOR
+      GRT_CLASS_VALU, GRT_CLASS_VFMA, GRT_CLASS_VLOAD: return int'(GRT_SCHED_VEC);
+      GRT_CLASS_V2S:
+      return (dest_domain == GRT_SCHED_FP) ? int'(GRT_SCHED_FP) : int'(GRT_SCHED_INT);
+`endif
       default: return int'(GRT_SCHED_INT);
     endcase
   endfunction
@@ -83,6 +95,14 @@ module grt_sched_wake_checker
         request[domain][wb][WbNotice] = 1'b1;
       end
     end
+`ifdef GRT_VECTOR
+    if (|vload_hit) begin
+      automatic int unsigned wb = result_wb_port(GRT_PORT_VM0, GRT_CLASS_VLOAD, GRT_SCHED_VEC);
+      collision[GRT_SCHED_VEC][wb] |= request[GRT_SCHED_VEC][wb][WbNotice]
+          || landing_q[GRT_SCHED_VEC][wb][WbNotice];
+      request[GRT_SCHED_VEC][wb][WbNotice] = 1'b1;
+    end
+`endif
     for (int unsigned d = 0; d < NumDomains; d++) begin
       for (int unsigned w = 0; w < WbPorts; w++) begin
         landing_d[d][w] = (landing_q[d][w] >> 1) | (request[d][w] >> 1);
@@ -178,6 +198,52 @@ module grt_sched_wake_checker
     end
   end
 
+`ifdef GRT_VECTOR
+  // Vector-load records hold only live micro-ops, one record each
+  grt_squash_t squash_q;
+  grt_spec_t   cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squash_q <= '0;
+      cancel_q <= '0;
+    end else begin
+      squash_q <= sched_wake_squash_ex;
+      cancel_q <= load_wake_cancel_cm;
+    end
+  end
+
+  for (genvar r = 0; r < VecLoadRecords; r++) begin : g_record
+    assert property (@(posedge clk_i) disable iff (!rst_ni) vload_valid_q[r] |-> !squashed(
+        vload_rob[r], squash_q
+    ))
+    else $error("vector-load record %0d holds a micro-op squashed in the previous cycle", r);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) vload_valid_q[r] && $past(
+        vload_valid_q[r]
+    ) && $past(
+        vload_rob[r]
+    ) == vload_rob[r] |-> ($past(
+        vload_spec[r]
+    ) & cancel_q) == '0)
+    else $error("vector-load record %0d survived a cancel of its vector", r);
+
+    for (genvar other = r + 1; other < VecLoadRecords; other++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          vload_valid_q[r] && vload_valid_q[other] |-> vload_rob[r] != vload_rob[other])
+      else $error("vector-load records %0d and %0d hold one micro-op", r, other);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(vload_hit))
+  else $error("a vector-load notice matched two records");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      iq_wake_select_sl[GRT_PORT_VM0].valid
+      && iq_wake_select_sl[GRT_PORT_VM0].op_class == GRT_CLASS_VLOAD |-> !(&vload_valid_q))
+  else $error("vector load selected with every record held");
+`endif
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -192,5 +258,12 @@ bind grt_sched_wake grt_sched_wake_checker u_grt_sched_wake_checker (
     .wake_iq_class_ready_sl(wake_iq_class_ready_sl),
     .sched_rename_wakeup_dl(sched_rename_wakeup_dl),
     .delay_d               (delay_d),
+`ifdef GRT_VECTOR
+    .sched_wake_squash_ex  (sched_wake_squash_ex),
+    .vload_valid_q         (vload_valid_q),
+    .vload_hit             (vload_hit),
+    .vload_rob             (vload_rob),
+    .vload_spec            (vload_spec),
+`endif
     .notice_hit            (notice_hit)
 );
