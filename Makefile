@@ -32,8 +32,10 @@ FREE_TESTS := random dry reset recover
 MVELIM_TESTS := random saturate shared_root queue_full retire_mix table_takes table_full
 BUSY_TESTS := random wakeup_alloc bypass reset
 WAKE_TESTS := random divider delay_squash reset load
+# Tests of the wakeup and load units in the scheduler's vector build
+WAKEV_TESTS := random vector
 # Issue queue tests, each on the build of its queue kind
-IQ_TESTS := random random_mem random_fp reset load_timing
+IQ_TESTS := random random_mem random_fp reset load_timing random_vec random_vmem
 FORMAL_SIM_TESTS := random
 # Tests of the issue scheduler's testbench
 SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_hit dir_miss_tree dir_pointer_miss \
@@ -53,10 +55,14 @@ checkers_FILES := -f rtl/grt_scalar.f -f rtl/grt_checkers.f
 vector_FILES := -f rtl/grt_vector.f
 sched_FILES := -f rtl/sched/grt_sched.f
 sched_checkers_FILES := -f rtl/sched/grt_sched.f -f rtl/sched/grt_sched_checkers.f
+sched_vector_FILES := -f rtl/sched/grt_sched_vector.f
+sched_vector_checkers_FILES := -f rtl/sched/grt_sched_vector.f -f rtl/sched/grt_sched_checkers.f
 
 # Top of each build, the rename block unless named here
 sched_TOP := grt_sched
 sched_checkers_TOP := grt_sched
+sched_vector_TOP := grt_sched
+sched_vector_checkers_TOP := grt_sched
 build_top = $(or $($(1)_TOP),grt_rename)
 
 # Lint waivers of the scheduler builds
@@ -64,11 +70,19 @@ build_top = $(or $($(1)_TOP),grt_rename)
 # encodings of the 4-bit class, which slang counts as redundant.
 sched_VLT := rtl/sched/grt_sched_lint.vlt
 sched_checkers_VLT := $(sched_VLT)
+sched_vector_VLT := $(sched_VLT)
+sched_vector_checkers_VLT := $(sched_VLT)
 sched_SLANG_WAIVERS := -Wno-case-redundant-default
 sched_checkers_SLANG_WAIVERS := $(sched_SLANG_WAIVERS)
+sched_vector_SLANG_WAIVERS := $(sched_SLANG_WAIVERS)
+sched_vector_checkers_SLANG_WAIVERS := $(sched_SLANG_WAIVERS)
 
 # Elaboration script of each build
 sched_ELAB := syn/grt_sched_elab.ys
+sched_vector_ELAB := $(sched_ELAB)
+# The arrival check of the vector build unrolls to more loop steps than the front end's default
+# limit of 4000, so the limit is raised for that build.
+sched_vector_ELAB_FLAGS := --unroll-limit=16000
 
 # A space, for joining words
 empty :=
@@ -82,10 +96,10 @@ YOSYS := env TMPDIR=/tmp yosys
 SLANG_WAIVERS := -Wno-useless-cast
 SLANG := slang -Wextra -Werror $(SLANG_WAIVERS)
 
-LINT_BUILDS := scalar small checkers vector sched sched_checkers
+LINT_BUILDS := scalar small checkers vector sched sched_checkers sched_vector sched_vector_checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
   $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(WAKE_TESTS:%=wake.%) $(FORMAL_SIM_TESTS:%=formal_sim.%) \
-  $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%)
+  $(WAKEV_TESTS:%=wakev.%) $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
@@ -100,7 +114,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
 .PHONY: model
-.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-iq build-formal_sim
+.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-wake_vector build-iq build-formal_sim
 .PHONY: build-sched_tb synth-run synth-sched sta sta-check sta-run
 
 all: ci
@@ -118,7 +132,8 @@ ci:
 lint:
 	@rm -rf build/results/lint
 	@$(SUBMAKE) -j$(JOBS) -Otarget $(LINT_BUILDS:%=lint-verilator.%) $(LINT_BUILDS:%=lint-slang.%) \
-	  $(IQ_PORTS:%=lint-iq-verilator.%) $(IQ_PORTS:%=lint-iq-slang.%)
+	  $(IQ_PORTS:%=lint-iq-verilator.%) $(IQ_PORTS:%=lint-iq-slang.%) \
+	  $(IQ_VECTOR_PORTS:%=lint-iqv-verilator.%) $(IQ_VECTOR_PORTS:%=lint-iqv-slang.%)
 	@$(SUMMARY) lint $(SUMMARY_END)
 
 lint-verilator.%:
@@ -138,6 +153,17 @@ lint-iq-verilator.%:
 lint-iq-slang.%:
 	@$(CHECK) lint slang.iq_$* -- slang --top grt_iq -Wextra -Werror --suppress-warnings rtl/sched/grt_sched_pkg.sv \
 	  -G "Port=grt_sched_pkg::grt_sched_port_e'($*)" $(IQ_FILES)
+
+# The vector queues alone, in the vector build
+IQ_VECTOR_PORTS := 8 9
+
+lint-iqv-verilator.%:
+	@$(CHECK) lint verilator.iqv_$* -- verilator --lint-only -Wall --top-module grt_iq +define+GRT_VECTOR \
+	  -GPort=4\'d$* rtl/sched/grt_iq_lint.vlt $(IQ_FILES)
+
+lint-iqv-slang.%:
+	@$(CHECK) lint slang.iqv_$* -- slang --top grt_iq -Wextra -Werror -DGRT_VECTOR --suppress-warnings \
+	  rtl/sched/grt_sched_pkg.sv -G "Port=grt_sched_pkg::grt_sched_port_e'($*)" $(IQ_FILES)
 
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
@@ -171,22 +197,28 @@ $(eval $(call testbench,free,free,free_tb,grt_free_tb,-f dv/unit/free.f))
 $(eval $(call testbench,free_small,free_small,free_tb_small,grt_free_tb,-GNumPhys=16 -GNumMapped=7 -f dv/unit/free.f))
 $(eval $(call testbench,busy,busy,busy_tb,grt_busy_tb,-f dv/unit/busy.f))
 $(eval $(call testbench,wake,wake,wake_tb,grt_sched_wake_tb,-f dv/sched_unit/wake.f))
+$(eval $(call testbench,wakev,wake_vector,wake_vector_tb,grt_sched_wake_tb,+define+GRT_VECTOR -f dv/sched_unit/wake.f))
 
 build-mvelim:
 	@$(call build,mvelim_tb,grt_mvelim_tb,-f dv/unit/mvelim.f)
 
-# One issue queue build per queue kind: ALU3, MEM0 and FP0
-IQ_KINDS := alu mem fp
+# One issue queue build per queue kind: ALU3, MEM0 and FP0, and V0 and VM0 of the vector build
+IQ_KINDS := alu mem fp vec vmem
 iq_alu_PORT := 3
 iq_mem_PORT := 4
 iq_fp_PORT := 6
+iq_vec_PORT := 8
+iq_vmem_PORT := 9
+iq_vec_DEFINES := +define+GRT_VECTOR
+iq_vmem_DEFINES := +define+GRT_VECTOR
 # Queue kind of each test
-iq_kind = $(if $(filter random_mem reset load_timing,$(1)),mem,$(if $(filter random_fp,$(1)),fp,alu))
+iq_kind = $(if $(filter random_mem reset load_timing,$(1)),mem,$(if $(filter random_fp,$(1)),fp,$(if \
+  $(filter random_vec,$(1)),vec,$(if $(filter random_vmem,$(1)),vmem,alu))))
 
 build-iq: $(IQ_KINDS:%=build-iq_%)
 
 build-iq_%:
-	@$(call build,iq_$*,grt_iq_tb,-GQueuePort=$(iq_$*_PORT) -f dv/sched_unit/iq.f)
+	@$(call build,iq_$*,grt_iq_tb,$(iq_$*_DEFINES) -GQueuePort=$(iq_$*_PORT) -f dv/sched_unit/iq.f)
 
 # The narrow configuration of the harness makes some range checks constant, so their warnings are waived.
 build-formal_sim:
@@ -210,9 +242,6 @@ test:
 
 test-mvelim.%: build-mvelim
 	@$(call run_test,mvelim.$*,build/mvelim_tb/grt_mvelim_tb,$*)
-
-test-iq.%: build-iq
-	@$(call run_test,iq.$*,build/iq_$(call iq_kind,$*)/grt_iq_tb,$*)
 
 # Spike replay
 # A failed or missing trace rule removes the trace, so both replays of that program fail on the missing file.
@@ -248,6 +277,11 @@ REPLAY_SUM := /^PASS replay_perf / { passed[FILENAME] = 1 } \
 REPLAY_INT_RUNS = $(CASES_INT:%=test-replay_perf.%)
 
 .SECONDEXPANSION:
+
+# Each queue test builds only the queue kind it runs on
+test-iq.%: build-iq_$$(call iq_kind,$$*)
+	@$(call run_test,iq.$*,build/iq_$(call iq_kind,$*)/grt_iq_tb,$*)
+
 test-replay_perf.int: $$(REPLAY_INT_RUNS)
 	@$(CHECK) test replay_perf.int -- awk -v min=$(REPLAY_MIN) '$(REPLAY_SUM)' $(CASES_INT:%=build/logs/replay_perf.%.log) < /dev/null
 	@sed 's/^/       /' build/logs/replay_perf.int.log
@@ -268,13 +302,13 @@ test-formal_sim.%: build-formal_sim
 # Elaboration
 elab:
 	@rm -rf build/results/elab
-	@$(SUBMAKE) -j2 -Otarget elab-scalar elab-small elab-vector elab-sched
+	@$(SUBMAKE) -j2 -Otarget elab-scalar elab-small elab-vector elab-sched elab-sched_vector
 	@$(SUMMARY) elab $(SUMMARY_END)
 
 elab-%:
 	@mkdir -p build/elab
 	@$(CHECK) elab elab.$* -- $(YOSYS) -q -l build/elab/$*.log \
-	  -p 'read_slang $($*_FILES) --top $(call build_top,$*); script $(or $($*_ELAB),syn/grt_elab.ys)'
+	  -p 'read_slang $($*_FILES) $($*_ELAB_FLAGS) --top $(call build_top,$*); script $(or $($*_ELAB),syn/grt_elab.ys)'
 	@grep -q '^PASS' build/results/elab/elab.$* || { \
 	  sed -n '/^== loops/,/^== end/p' build/elab/$*.log | grep -E '^(== |$(call build_top,$*)/|Warning: |    wire )' | grep -v '^== end'; \
 	  grep -E '^ERROR|error:' build/elab/$*.log; } | head -n 60 | sed 's/^/       /'
@@ -545,7 +579,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/wake_vector_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -557,7 +591,7 @@ COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
 # The scheduler joins coverage once its vector build is in
-coverage_scalar_CHECKS := $(filter-out tbv.% sched.% iq.% wake.%,$(TEST_CHECKS))
+coverage_scalar_CHECKS := $(filter-out tbv.% sched.% iq.% wake.% wakev.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
 COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))

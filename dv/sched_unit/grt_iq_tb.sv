@@ -10,6 +10,13 @@ module grt_iq_tb
   localparam int ClockPeriod = 10;
   localparam bit IsMem = (Port == GRT_PORT_M0) || (Port == GRT_PORT_M1);
   localparam bit IsFp = (Port == GRT_PORT_F0) || (Port == GRT_PORT_F1);
+`ifdef GRT_VECTOR
+  localparam bit IsVec = Port == GRT_PORT_V0;
+  localparam bit IsVecMem = Port == GRT_PORT_VM0;
+`else
+  localparam bit IsVec = 1'b0;
+  localparam bit IsVecMem = 1'b0;
+`endif
   localparam int OwnLoadPort = IsMem ? int'(QueuePort) - int'(GRT_PORT_M0) : -1;
   localparam int TagPool = 40;
   localparam int RobSpan = 180;
@@ -239,6 +246,14 @@ module grt_iq_tb
       return op_class == GRT_CLASS_LOAD;
     endfunction
 
+    // Classes that complete by notice from outside the queue
+    function bit by_notice(grt_sched_class_e op_class);
+`ifdef GRT_VECTOR
+      if (op_class == GRT_CLASS_VLOAD) return 1'b1;
+`endif
+      return class_variable(op_class);
+    endfunction
+
     function grt_spec_t entry_spec(model_entry_t entry);
       grt_spec_t spec = '0;
       foreach (entry.src[s]) spec |= entry.src[s].spec;
@@ -366,6 +381,14 @@ module grt_iq_tb
         uop.dest.domain = (uop.op_class inside {GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV}) ?
           GRT_SCHED_FP : GRT_SCHED_INT;
       uop.dest.tag = grt_sched_tag_t'($urandom_range(TagPool - 1, 0));
+`ifdef GRT_VECTOR
+      // Vector queues: sources by position, a scalar source on V0 and a scalar result for V2S
+      if (IsVec || IsVecMem) begin
+        used = (uop.op_class == GRT_CLASS_V2S || IsVecMem) ? 4 : 5;
+        uop.dest.valid = uop.op_class != GRT_CLASS_VSTORE;
+        uop.dest.domain = (uop.op_class == GRT_CLASS_V2S) ? data_domain : GRT_SCHED_VEC;
+      end
+`endif
       for (int s = 0; s < NumSources; s++) begin
         // Junk in the unused sources, which the queue must ignore
         uop.src[s].tag    = grt_sched_tag_t'($urandom);
@@ -373,6 +396,10 @@ module grt_iq_tb
         uop.src[s].spec   = grt_spec_t'($urandom);
         uop.src[s].domain = IsFp ? GRT_SCHED_FP : GRT_SCHED_INT;
         if (IsMem && s == 1) uop.src[s].domain = data_domain;
+`ifdef GRT_VECTOR
+        if ((IsVec && s < 4) || (IsVecMem && s >= 2)) uop.src[s].domain = GRT_SCHED_VEC;
+        if (IsVec && s == 4) uop.src[s].domain = data_domain;
+`endif
         uop.src[s].valid = (s < used) && $urandom_range(99, 0) < 85;
         if (uop.src[s].valid) begin
           uop.src[s].tag   = grt_sched_tag_t'($urandom_range(TagPool - 1, 0));
@@ -800,11 +827,9 @@ module grt_iq_tb
           own_loads.push_back('{rob: expect_select.rob, select_cycle: cycle,
                               slot: int'(plan_slot)});
         end
-        if (expect_select.dest.valid && (latency > 1 || class_variable(
-                expect_select.op_class
-            ))) begin
+        if (expect_select.dest.valid && (latency > 1 || by_notice(expect_select.op_class))) begin
           pending_bcast_t item;
-          item.cycle = class_variable(expect_select.op_class) ? cycle + $urandom_range(12, 4) :
+          item.cycle = by_notice(expect_select.op_class) ? cycle + $urandom_range(12, 4) :
               cycle + latency - 1;
           item.domain = expect_select.dest.domain;
           item.wb_port = result_wb_port(Port, expect_select.op_class, expect_select.dest.domain);
@@ -1081,7 +1106,9 @@ module grt_iq_tb
     model.require_common();
     if (IsMem) model.require_loads();
     model.require(model.stat_own_wakeups, "wakeup by a micro-op of this queue");
-    if (!IsMem && !IsFp) model.require(model.stat_back_to_back, "single-cycle wakeup chain");
+    if (!IsMem && !IsFp && !IsVec && !IsVecMem) begin
+      model.require(model.stat_back_to_back, "single-cycle wakeup chain");
+    end
   endtask
 
   task automatic test_reset();
@@ -1226,7 +1253,15 @@ module grt_iq_tb
 
     case (model.test_name)
       "random": begin
-        if (IsMem || IsFp) model.fail("random runs on an ALU queue build");
+        if (IsMem || IsFp || IsVec || IsVecMem) model.fail("random runs on an ALU queue build");
+        test_random(80000);
+      end
+      "random_vec": begin
+        if (!IsVec) model.fail("random_vec runs on a vector queue build");
+        test_random(80000);
+      end
+      "random_vmem": begin
+        if (!IsVecMem) model.fail("random_vmem runs on a vector memory queue build");
         test_random(80000);
       end
       "random_mem": begin

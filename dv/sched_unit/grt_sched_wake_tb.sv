@@ -33,6 +33,13 @@ module grt_sched_wake_tb
     grt_spec_t       spec;
   } divide_t;
 
+`ifdef GRT_VECTOR
+  localparam int VecPort = 8;
+  localparam int VecMemPort = 9;
+  localparam int VecDomain = 2;
+  localparam int VecLoadWb = 2;
+`endif
+
   // Load between its select and its mask cycle
   typedef struct {
     int             cycle;
@@ -61,6 +68,7 @@ module grt_sched_wake_tb
     result_t                             pending                [          $];
     result_t                             delayed                [          $];
     divide_t                             divider                [NumDividers];
+    divide_t                             vector_loads           [          $];
     load_t                               loads                  [          $];
     bit                                  reserved               [ NumDomains] [WbPorts][int];
     int                                  rob_tail;
@@ -75,6 +83,7 @@ module grt_sched_wake_tb
     grt_load_status_t [NumLoadPorts-1:0] plan_status;
     grt_fill_t        [   FillPorts-1:0] plan_fill;
     grt_squash_t                         plan_squash;
+    grt_rob_ref_t                        plan_vector_notice;
 
     // Traffic knobs
     int                                  knob_select_pct;
@@ -125,6 +134,13 @@ module grt_sched_wake_tb
     int                                  stat_pending_squashed;
     int                                  stat_resets;
     int                                  stat_reset_access;
+    int                                  stat_vector_notices;
+    int                                  stat_vector_notice_dropped;
+    int                                  stat_vector_loads_full;
+    int                                  stat_vector_load_cancelled;
+    int                                  stat_vector_load_squashed;
+    int                                  stat_blocked_v2s;
+    int                                  stat_v2s_fp;
 
     function void fail(string message);
       $fatal(1, "FAIL %s seed %0d cycle %0d: %s", test_name, seed, cycle, message);
@@ -146,6 +162,10 @@ module grt_sched_wake_tb
         GRT_CLASS_F2I:    return port == 6;
         GRT_CLASS_F2F:    return port == 7;
         GRT_CLASS_FDIV:   return port == 7;
+`ifdef GRT_VECTOR
+        GRT_CLASS_VALU, GRT_CLASS_VFMA, GRT_CLASS_V2S: return port == VecPort;
+        GRT_CLASS_VLOAD, GRT_CLASS_VSTORE: return port == VecMemPort;
+`endif
         default:          return 1'b0;
       endcase
     endfunction
@@ -156,6 +176,11 @@ module grt_sched_wake_tb
         GRT_CLASS_MUL: return 3;
         GRT_CLASS_I2F, GRT_CLASS_F2I, GRT_CLASS_F2F: return 2;
         GRT_CLASS_LOAD, GRT_CLASS_FMA: return 4;
+`ifdef GRT_VECTOR
+        GRT_CLASS_VALU: return 2;
+        GRT_CLASS_V2S: return 3;
+        GRT_CLASS_VFMA: return 4;
+`endif
         default: return 0;
       endcase
     endfunction
@@ -203,6 +228,24 @@ module grt_sched_wake_tb
           domain = 1;
           wb = 5;
         end
+`ifdef GRT_VECTOR
+        GRT_CLASS_VALU: begin
+          domain = VecDomain;
+          wb = 0;
+        end
+        GRT_CLASS_VFMA: begin
+          domain = VecDomain;
+          wb = 1;
+        end
+        GRT_CLASS_V2S: begin
+          domain = (dest_domain == GRT_SCHED_FP) ? 1 : 0;
+          wb = 0;
+        end
+        GRT_CLASS_VLOAD: begin
+          domain = VecDomain;
+          wb = VecLoadWb;
+        end
+`endif
         default: ;
       endcase
     endfunction
@@ -211,6 +254,10 @@ module grt_sched_wake_tb
       case (op_class)
         GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV: return GRT_SCHED_FP;
         GRT_CLASS_LOAD: return 1'($urandom_range(1, 0)) ? GRT_SCHED_FP : GRT_SCHED_INT;
+`ifdef GRT_VECTOR
+        GRT_CLASS_VALU, GRT_CLASS_VFMA, GRT_CLASS_VLOAD: return GRT_SCHED_VEC;
+        GRT_CLASS_V2S: return 1'($urandom_range(1, 0)) ? GRT_SCHED_FP : GRT_SCHED_INT;
+`endif
         default: return GRT_SCHED_INT;
       endcase
     endfunction
@@ -248,6 +295,7 @@ module grt_sched_wake_tb
       delayed.delete();
       loads.delete();
       foreach (divider[i]) divider[i] = '{valid: 1'b0, cycle: 0, dest: '0, rob: '0, spec: '0};
+      vector_loads.delete();
       foreach (reserved[d, w]) reserved[d][w].delete();
       reset_cycle = cycle;
       rob_tail = $urandom_range(RobSpace - 1, 0);
@@ -278,6 +326,14 @@ module grt_sched_wake_tb
       if (op_class == GRT_CLASS_DIV) return !divider[0].valid;
       if (op_class == GRT_CLASS_FDIV) return !divider[1].valid;
       if (op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE}) return 1'b1;
+`ifdef GRT_VECTOR
+      // V2S needs its slot free on both of its writeback ports, and VLOAD a free record
+      if (op_class == GRT_CLASS_VSTORE) return 1'b1;
+      if (op_class == GRT_CLASS_VLOAD) return vector_loads.size() < VecLoadRecords;
+      if (op_class == GRT_CLASS_V2S) begin
+        return !reserved[0][0].exists(cycle + 3) && !reserved[1][0].exists(cycle + 3);
+      end
+`endif
       route(port, op_class, GRT_SCHED_INT, domain, wb);
       return !reserved[domain][wb].exists(cycle + latency(op_class));
     endfunction
@@ -374,6 +430,7 @@ module grt_sched_wake_tb
     function void update();
       result_t kept[$];
       load_t kept_loads[$];
+      divide_t kept_vector_loads[$];
 
       if (plan_squash.redirect.valid && plan_squash.flush.valid) stat_both_squash++;
 
@@ -460,6 +517,36 @@ module grt_sched_wake_tb
         divider[i].spec &= ~confirm;
       end
 
+`ifdef GRT_VECTOR
+      // Take the vector-load notice, then age the records
+      foreach (vector_loads[i]) begin
+        if (plan_vector_notice.valid && plan_vector_notice.rob == vector_loads[i].rob) begin
+          stat_vector_notices++;
+          reserve(VecDomain, VecLoadWb, cycle + NoticeLead, "vector-load notice");
+          if (vector_loads[i].dest.valid) begin
+            if (killed(vector_loads[i].spec, vector_loads[i].rob)) begin
+              stat_vector_notice_dropped++;
+            end else begin
+              pending.push_back('{cycle: cycle + NoticeLead - 1, domain: VecDomain, wb: VecLoadWb,
+                                tag: vector_loads[i].dest.tag, rob: vector_loads[i].rob,
+                                spec: vector_loads[i].spec & ~confirm});
+              stat_notice_bcast++;
+            end
+          end
+          vector_loads[i].valid = 1'b0;
+        end else if ((vector_loads[i].spec & cancel) != '0) begin
+          stat_vector_load_cancelled++;
+          vector_loads[i].valid = 1'b0;
+        end else if (dropped(vector_loads[i].rob, plan_squash)) begin
+          stat_vector_load_squashed++;
+          vector_loads[i].valid = 1'b0;
+        end
+        vector_loads[i].spec &= ~confirm;
+      end
+      foreach (vector_loads[i]) if (vector_loads[i].valid) kept_vector_loads.push_back(vector_loads[i]);
+      vector_loads = kept_vector_loads;
+`endif
+
       // Age the load records and take the statuses
       foreach (loads[i]) begin
         if (loads[i].cycle + MaskCycle == cycle && loads[i].accepted && loads[i].kind == GRT_LOAD_MISS
@@ -507,6 +594,27 @@ module grt_sched_wake_tb
         if (!select.valid) continue;
         lat = latency(select.op_class);
         route(p, select.op_class, select.dest.domain, domain, wb);
+`ifdef GRT_VECTOR
+        // A V2S result without a destination still takes its integer slot
+        if (select.op_class == GRT_CLASS_V2S) begin
+          route(p, select.op_class, select.dest.valid ? select.dest.domain : GRT_SCHED_INT, domain,
+                wb);
+          if (domain == 1) stat_v2s_fp++;
+        end
+        if (select.op_class == GRT_CLASS_VLOAD) begin
+          if (vector_loads.size() >= VecLoadRecords)
+            fail("vector load selected while every record is held");
+          if (!dropped(select.rob, plan_squash)) begin
+            vector_loads.push_back('{
+                valid: 1'b1,
+                cycle: cycle,
+                dest: select.dest,
+                rob: select.rob,
+                spec: select.spec
+            });
+          end
+        end
+`endif
         if (lat > 0) reserve(domain, wb, cycle + lat, $sformatf("select on port %0d", p));
         if (select.op_class inside {GRT_CLASS_DIV, GRT_CLASS_FDIV}) begin
           int i = select.op_class == GRT_CLASS_DIV ? 0 : 1;
@@ -568,6 +676,7 @@ module grt_sched_wake_tb
       plan_status = '0;
       plan_fill   = '0;
       plan_squash = '0;
+      plan_vector_notice = '0;
       foreach (plan_select[p]) begin
         plan_select[p].rob = grt_rob_t'($urandom);
         plan_select[p].dest.tag = grt_sched_tag_t'($urandom);
@@ -594,6 +703,7 @@ module grt_sched_wake_tb
       plan_status = $bits(plan_status)'($urandom);
       plan_fill = $bits(plan_fill)'($urandom);
       plan_squash = $bits(plan_squash)'($urandom);
+      plan_vector_notice = $bits(plan_vector_notice)'($urandom);
     endfunction
 
     function grt_rob_t recent_rob();
@@ -607,6 +717,7 @@ module grt_sched_wake_tb
       foreach (delayed[i]) held.push_back(delayed[i].rob);
       foreach (divider[i]) if (divider[i].valid) held.push_back(divider[i].rob);
       foreach (loads[i]) if (loads[i].live) held.push_back(loads[i].rob);
+      foreach (vector_loads[i]) held.push_back(vector_loads[i].rob);
       if (held.size() == 0) return recent_rob();
       return rob_at(int'(held[$urandom_range(held.size()-1, 0)]) - $urandom_range(1, 0));
     endfunction
@@ -656,11 +767,18 @@ module grt_sched_wake_tb
           else if (op_class == GRT_CLASS_ALU) stat_blocked_alu++;
           else if (op_class == GRT_CLASS_F2I) stat_blocked_f2i++;
           else if (op_class == GRT_CLASS_F2F) stat_blocked_f2f++;
+`ifdef GRT_VECTOR
+          else if (op_class == GRT_CLASS_V2S) stat_blocked_v2s++;
+          else if (op_class == GRT_CLASS_VLOAD) stat_vector_loads_full++;
+`endif
           continue;
         end
         weight = 10;
         if (op_class inside {GRT_CLASS_DIV, GRT_CLASS_FDIV}) weight = knob_divide_pct;
         if (op_class == GRT_CLASS_LOAD) weight = knob_load_pct;
+`ifdef GRT_VECTOR
+        if (op_class == GRT_CLASS_VLOAD) weight = 3 * knob_load_pct;
+`endif
         repeat (weight) choices.push_back(op_class);
       end
       if (choices.size() == 0) return GRT_CLASS_STORE;
@@ -676,6 +794,12 @@ module grt_sched_wake_tb
         plan_select[p].valid = 1'b1;
         plan_select[p].op_class = op_class;
         plan_select[p].rob = recent_rob();
+`ifdef GRT_VECTOR
+        // Keep the index of a vector load apart from those in flight, as the reorder buffer does
+        while (op_class == GRT_CLASS_VLOAD && vector_load_held(plan_select[p].rob)) begin
+          plan_select[p].rob = recent_rob();
+        end
+`endif
         plan_select[p].spec = random_spec();
         plan_select[p].dest.tag = grt_sched_tag_t'($urandom);
         plan_select[p].dest.valid = op_class != GRT_CLASS_STORE &&
@@ -698,6 +822,30 @@ module grt_sched_wake_tb
         end
       end
     endfunction
+
+`ifdef GRT_VECTOR
+    function bit vector_load_held(grt_rob_t rob);
+      foreach (vector_loads[i]) if (vector_loads[i].rob == rob) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Notice of one vector load two or more cycles after its select, or of none in flight
+    function void plan_vector_notices();
+      int ready[$];
+      foreach (vector_loads[i]) begin
+        if (cycle - vector_loads[i].cycle >= knob_notice_min) ready.push_back(i);
+      end
+      if (ready.size() > 0 && $urandom_range(99, 0) < knob_notice_pct) begin
+        plan_vector_notice = '{
+            valid: 1'b1,
+            rob: vector_loads[ready[$urandom_range(ready.size()-1, 0)]].rob
+        };
+      end else if ($urandom_range(99, 0) < knob_junk_notice_pct) begin
+        grt_rob_t rob = recent_rob();
+        if (!vector_load_held(rob)) plan_vector_notice = '{valid: 1'b1, rob: rob};
+      end
+    endfunction
+`endif
 
     // Statuses for the loads of four cycles ago, as the load pipe sends them
     function void plan_statuses();
@@ -745,6 +893,9 @@ module grt_sched_wake_tb
       plan_statuses();
       plan_selects(knob_select_pct);
       plan_notices();
+`ifdef GRT_VECTOR
+      plan_vector_notices();
+`endif
       plan_fills();
     endfunction
 
@@ -829,6 +980,9 @@ module grt_sched_wake_tb
   grt_bcast_t        [ DelayStages-1:0][NumDomains-1:0][WbPorts-1:0] wake_dispatch_delay_dl;
   grt_class_mask_t   [    NumPorts-1:0]                              wake_iq_class_ready_sl;
   grt_sched_wakeup_t [  NumDomains-1:0][   WbPorts-1:0]              sched_rename_wakeup_dl;
+`ifdef GRT_VECTOR
+  grt_rob_ref_t                                                      vmem_sched_notice_ex;
+`endif
 
   for (genvar l = 0; l < NumLoadPorts; l++) begin : g_load_select
     assign iq_load_select_sl[l] = iq_wake_select_sl[GRT_PORT_M0+l];
@@ -840,6 +994,9 @@ module grt_sched_wake_tb
       .iq_wake_select_sl     (iq_wake_select_sl),
       .load_wake_slot_sl     (load_all_slot_sl),
       .exec_wake_notice_ex   (exec_sched_notice_ex),
+`ifdef GRT_VECTOR
+      .vmem_wake_notice_ex   (vmem_sched_notice_ex),
+`endif
       .load_wake_cancel_cm   (load_all_cancel_cm),
       .load_wake_confirm_cm  (load_all_confirm_cm),
       .sched_wake_squash_ex  (sched_all_squash_ex),
@@ -1036,6 +1193,9 @@ module grt_sched_wake_tb
     load_sched_status_ls = model.plan_status;
     mem_sched_fill_ls    = model.plan_fill;
     sched_all_squash_ex  = model.plan_squash;
+`ifdef GRT_VECTOR
+    vmem_sched_notice_ex = model.plan_vector_notice;
+`endif
   endtask
 
   // Drive at edge plus 1, check, and sample at the next edge
@@ -1274,6 +1434,32 @@ module grt_sched_wake_tb
     model.require(model.stat_wakeups, "confirmed wakeup");
   endtask
 
+`ifdef GRT_VECTOR
+  // Random traffic with the vector ports, checking the V2S slots and the vector-load records
+  task automatic test_vector();
+    model.knobs_default();
+    for (int block = 0; block < RandomCycles / 500; block++) begin
+      model.knobs_phase();
+      run_random(500);
+      if (block % 20 == 19) model.report("progress");
+    end
+    $display("[%s] vector notices %0d dropped %0d records full %0d cancelled %0d squashed %0d v2s blocked %0d fp %0d",
+             model.test_name, model.stat_vector_notices, model.stat_vector_notice_dropped,
+             model.stat_vector_loads_full, model.stat_vector_load_cancelled,
+             model.stat_vector_load_squashed, model.stat_blocked_v2s, model.stat_v2s_fp);
+    model.require(model.stat_vector_notices, "vector-load notice");
+    model.require(model.stat_vector_notice_dropped, "vector-load notice of a dropped load");
+    model.require(model.stat_vector_loads_full, "vector load blocked by four records");
+    model.require(model.stat_vector_load_cancelled, "vector-load record dropped by a cancel");
+    model.require(model.stat_vector_load_squashed, "vector-load record dropped by a squash");
+    model.require(model.stat_blocked_v2s, "V2S blocked by a reservation");
+    model.require(model.stat_v2s_fp, "V2S with an FP destination");
+    model.require(model.stat_blocked_alu, "alu blocked by a reservation");
+    model.require(model.stat_timed, "timed broadcast");
+    model.require(model.stat_wakeups, "confirmed wakeup");
+  endtask
+`endif
+
   task automatic test_divider();
     model.knobs_default();
     for (int round = 0; round < 20; round++) begin
@@ -1403,6 +1589,9 @@ module grt_sched_wake_tb
       "delay_squash": test_delay_squash();
       "reset":        test_reset();
       "load":         test_load();
+`ifdef GRT_VECTOR
+      "vector":       test_vector();
+`endif
       default:        model.fail("unknown test");
     endcase
 
