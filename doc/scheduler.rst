@@ -935,11 +935,18 @@ Checks
 ``rtl/sched/checkers/grt_sched_dispatch_checker.sv`` is bound to ``grt_sched_dispatch`` and checks the skid-buffer occupancy, the order and legality of queue writes and the write-port limits.
 The file list ``rtl/sched/grt_sched_checkers.f`` adds both to a build, together with the bound checkers of ``grt_iq``, ``grt_sched_wake`` and ``grt_sched_load``.
 
+In the vector build the same checkers also cover the vector classes and the vector-load records.
+The top-level checker keeps its own copy of the records, takes the writeback slot of every accepted notice, and checks that a vector load is selected only while fewer than four are in flight.
+The wakeup checker counts the vector-load notices among the results of each writeback port and checks that every record holds a live micro-op (not squashed or cancelled in the previous cycle), that no two records hold the same micro-op, and that a notice matches at most one record.
+The queue checker checks the source and destination domains of the VEC and VMEM queues.
+
 Build
 -----
 
 The file list ``rtl/sched/grt_sched.f`` holds the block, and ``rtl/sched/grt_sched_vector.f`` holds its vector build.
-``make lint`` and ``make elab`` include the ``sched`` build with the top ``grt_sched``, and the lint also covers the block with its checkers (``sched_checkers``).
+``make lint`` and ``make elab`` include the ``sched`` and ``sched_vector`` builds with the top ``grt_sched``, and the lint also covers each with its checkers (``sched_checkers``, ``sched_vector_checkers``).
+The lint also checks ``grt_iq`` alone for every port of the scalar build and, in the vector build, for V0 and VM0.
+The unit tests ``iq.random_vec`` and ``iq.random_vmem`` run the queue testbench on V0 and VM0 of the vector build, and ``wakev.random`` and ``wakev.vector`` run the testbench of the wakeup and load units in the vector build.
 
 ``make synth-sched`` synthesizes the block through the OpenROAD flow scripts as the flow variant ``sched``, with the port budgets of ``syn/grt_sched.sdc``, and times the netlist at the slow corner with ``syn/grt_sched_sta.tcl``.
 The timing summary gives the worst setup slack of each stage: the select loop (queue, wake and load state into the queues), the queue write (skid buffer into the queues), the arrival path (into the skid buffer), the delay line, the other wake and load state, and the outputs.

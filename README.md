@@ -185,11 +185,11 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 | Load-hit speculation with 12 shadow slots, miss, retry, fills shared by several loads, cancel and confirm masks | built |
 | Confirmed wakeups after a three-cycle delay line, six per domain | built |
 | Redirect by reorder-buffer age, flush at the excepting micro-op | built |
-| Vector build (queues VEC and VMEM) | not built |
+| Vector build (queues VEC and VMEM, file list `rtl/sched/grt_sched_vector.f`) | built; checked by lint, elaboration and unit tests only (`iq.random_vec`, `iq.random_vmem`, `wakev.*`) |
 | Pairing test with the rename block | not built |
 
-`make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`).
-`make lint` and `make elab` include the scheduler as the build `sched`, and `make mutants` runs its own table.
+`make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`, and `wakev.*` in the vector build).
+`make lint` and `make elab` include the scheduler as the builds `sched` and `sched_vector`, and `make mutants` runs its own table.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 
 | Measure | Target | Result | Measured by |
@@ -240,6 +240,7 @@ The release has the following limits, each described under known issues:
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The scalar netlist of `make synth` has 171,948 cells (20,241 µm²) after the area revision. [doc/area.rst](doc/area.rst) still gives the breakdown by unit and structure of release 1.0 and lists further savings, and `make area` has not been run on the revision. |
+| Scheduler vector build untimed and without a top-level test | The vector build of `grt_sched` adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops. This is an argument from the structure: `make synth-sched` synthesizes only the scalar build, so no slack of the vector build's arrival path or wakeup-select loop has been measured. Its V2S reservations and vector-load records are checked by the wakeup unit test `wakev.vector` and the bound checkers, and no top-level scheduler test runs on the vector build yet. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
 | Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
