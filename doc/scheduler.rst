@@ -691,7 +691,7 @@ The five new classes use the free codes of the 4-bit class.
      - vector stores of every addressing mode
 
 A micro-op's destination must be in the domain of its class: vector for VALU, VFMA and VLOAD, integer or FP for V2S, none for VSTORE.
-Vector loads are not speculative in the sense of load speculation: they complete by notice, take no shadow slot, add no bit to any vector and receive no load status.
+Vector loads are not load-hit speculative. They complete by notice, take no shadow slot, add no bit to any vector and receive no load status.
 
 Sources
 ~~~~~~~
