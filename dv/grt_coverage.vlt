@@ -8,6 +8,7 @@ coverage_off -file "*rtl/sched/checkers/*"
 // Testbenches
 coverage_off -file "*dv/tb/*"
 coverage_off -file "*dv/unit/*"
+coverage_off -file "*dv/sched/*"
 coverage_off -file "*dv/sched_unit/*"
 coverage_off -file "*dv/formal/*"
 
