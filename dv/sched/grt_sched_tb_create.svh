@@ -29,6 +29,7 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
   grt_sched_tb_dir_five_loads dir_five_loads;
   grt_sched_tb_dir_arrival_cancel dir_arrival_cancel;
   grt_sched_tb_dir_reset_dispatch dir_reset_dispatch;
+  grt_sched_tb_dir_queues_full dir_queues_full;
   case (name)
     "random_mix": begin random_mix = new(); return random_mix; end
     "random_knobs": begin random_knobs = new(); return random_knobs; end
@@ -58,6 +59,7 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
     "dir_five_loads": begin dir_five_loads = new(); return dir_five_loads; end
     "dir_arrival_cancel": begin dir_arrival_cancel = new(); return dir_arrival_cancel; end
     "dir_reset_dispatch": begin dir_reset_dispatch = new(); return dir_reset_dispatch; end
+    "dir_queues_full": begin dir_queues_full = new(); return dir_queues_full; end
     default: return null;
   endcase
 endfunction
