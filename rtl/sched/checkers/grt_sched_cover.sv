@@ -14,9 +14,9 @@ module grt_sched_cover
     input grt_sched_issue_t [NumPorts-1:0] sched_exec_issue_is,
     input grt_fill_t [FillPorts-1:0] mem_sched_fill_ls,
     input grt_load_status_t [NumLoadPorts-1:0] load_sched_status_ls,
-    input grt_rob_ref_t [NumDividers-1:0] exec_sched_notice_ex,
     // Unit boundaries
     input grt_squash_t sched_all_squash_ex,
+    input logic [NumDividers-1:0] notice_hit_ex,
     input grt_queue_write_t [NumQueues-1:0][QueueWrites-1:0] dispatch_iq_write_qw,
     input grt_entry_count_t [NumQueues-1:0] iq_dispatch_free_qw,
     input grt_bcast_t [NumDomains-1:0][WbPorts-1:0] wake_all_bcast_bc,
@@ -45,6 +45,18 @@ module grt_sched_cover
 
   logic squash_any_ex;
   assign squash_any_ex = sched_all_squash_ex.redirect.valid || sched_all_squash_ex.flush.valid;
+
+  // Count nothing in the first cycle after reset
+  // The inputs carry no transfer in that cycle, and the testbench drives them at random.
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Cancel against every vector written in its cycle
@@ -83,7 +95,7 @@ module grt_sched_cover
   end
 
   c_cancel_arrival :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) cancel_arrival);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && cancel_arrival);
 
   // Find held micro-ops, and the head-group ones written now, with a cancelled bit
   logic cancel_skid;
@@ -115,14 +127,26 @@ module grt_sched_cover
   end
 
   c_cancel_skid :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) cancel_skid);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && cancel_skid);
 
   c_cancel_queue_write :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) cancel_queue_write);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && cancel_queue_write);
 
-  // Issue output holding a bit cancelled in its cycle
-  logic cancel_issue;
-  logic load_source_miss;
+  // Issue output holding a bit cancelled in its cycle, and the bits cancelled by a miss
+  logic      cancel_issue;
+  logic      load_source_miss;
+  grt_spec_t miss_cm;
+
+  always_comb begin
+    miss_cm = '0;
+    for (int load = 0; load < NumLoadPorts; load++) begin
+      for (int slot = 0; slot < ShadowSlots; slot++) begin
+        miss_cm[load*ShadowSlots+slot] = load_iq_result_cm[load].valid
+            && load_iq_result_cm[load].kind == GRT_LOAD_MISS
+            && load_iq_result_cm[load].slot == grt_shadow_slot_t'(slot);
+      end
+    end
+  end
 
   always_comb begin
     cancel_issue = 1'b0;
@@ -134,19 +158,19 @@ module grt_sched_cover
     for (int load = 0; load < NumLoadPorts; load++) begin
       load_source_miss |= sched_exec_issue_is[int'(GRT_PORT_M0)+load].valid
           && sched_exec_issue_is[int'(GRT_PORT_M0)+load].op_class == GRT_CLASS_LOAD
-          && (sched_exec_issue_is[int'(GRT_PORT_M0)+load].spec & load_all_cancel_cm) != '0;
+          && (sched_exec_issue_is[int'(GRT_PORT_M0)+load].spec & miss_cm) != '0;
     end
   end
 
   c_cancel_issue :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) cancel_issue);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && cancel_issue);
 
   // ---------------------------------------------------------------------------
   // Load pipe
 
-  // A load issued on the value of a load that missed or retried
+  // A load issued on the value of a load that missed
   c_load_source_miss :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) load_source_miss);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && load_source_miss);
 
   // Flag a miss status whose fill comes in the same cycle
   logic [NumLoadPorts-1:0] status_fill_ls;
@@ -186,10 +210,10 @@ module grt_sched_cover
   end
 
   c_fill_in_status_cycle :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) fill_status);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && fill_status);
 
   c_retry :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) retry);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && retry);
 
   // Count the waiting loads of both memory queues that one fill wakes
   logic shared_fill;
@@ -210,16 +234,16 @@ module grt_sched_cover
   end
 
   c_two_loads_one_fill :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) shared_fill);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && shared_fill);
 
   // ---------------------------------------------------------------------------
   // Dividers and writeback slots
 
   c_int_divider_notice :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) exec_sched_notice_ex[0].valid);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && notice_hit_ex[0]);
 
   c_fp_divider_notice :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) exec_sched_notice_ex[1].valid);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && notice_hit_ex[1]);
 
   // An I3 ALU kept off int WB3 by the slot of an FP-to-int move selected on F0
   // The divide and int-to-FP classes of I3 must be eligible, so that the refused entry is an ALU.
@@ -238,7 +262,7 @@ module grt_sched_cover
       && (i3_valid_q & ~i3_issued_q & i3_ready & ~i3_class_ready & ~i3_cancel_cm) != '0;
 
   c_i3_f0_wb3 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) wb3_refused);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && wb3_refused);
 
   // ---------------------------------------------------------------------------
   // Dispatch and queues
@@ -266,7 +290,7 @@ module grt_sched_cover
   end
 
   c_skid_full_class :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) skid_class_full);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && skid_class_full);
 
   // Each queue full, and all of them at once
   // Coverage merges the points of a generate loop, so every queue has a cover of its own.
@@ -279,31 +303,31 @@ module grt_sched_cover
   end
 
   c_alu0_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full[GRT_PORT_I0]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_I0]);
 
   c_alu1_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full[GRT_PORT_I1]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_I1]);
 
   c_alu2_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full[GRT_PORT_I2]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_I2]);
 
   c_alu3_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full[GRT_PORT_I3]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_I3]);
 
   c_mem0_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full[GRT_PORT_M0]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_M0]);
 
   c_mem1_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full[GRT_PORT_M1]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_M1]);
 
   c_fp0_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full[GRT_PORT_F0]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_F0]);
 
   c_fp1_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full[GRT_PORT_F1]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_F1]);
 
   c_all_queues_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) &queue_full);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && (&queue_full));
 
   // Select among at least three requests of one queue
   // The queue checker holds the grant to the oldest request.
@@ -318,14 +342,14 @@ module grt_sched_cover
   end
 
   c_select_oldest_of_three :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) select_of_three);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && select_of_three);
 
   // ---------------------------------------------------------------------------
   // Redirect and flush
 
   c_redirect_and_flush :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    sched_all_squash_ex.redirect.valid && sched_all_squash_ex.flush.valid);
+    settled_q && sched_all_squash_ex.redirect.valid && sched_all_squash_ex.flush.valid);
 
   // The last stage carries no index, so the flush meets the first two stages only
   logic flush_older_delay;
@@ -345,7 +369,7 @@ module grt_sched_cover
   end
 
   c_flush_older_delay :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) flush_older_delay);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && flush_older_delay);
 
 endmodule
 
@@ -357,8 +381,8 @@ bind grt_sched grt_sched_cover u_grt_sched_cover (
     .sched_exec_issue_is(sched_exec_issue_is),
     .mem_sched_fill_ls(mem_sched_fill_ls),
     .load_sched_status_ls(load_sched_status_ls),
-    .exec_sched_notice_ex(exec_sched_notice_ex),
     .sched_all_squash_ex(sched_all_squash_ex),
+    .notice_hit_ex(u_grt_sched_wake.notice_hit),
     .dispatch_iq_write_qw(dispatch_iq_write_qw),
     .iq_dispatch_free_qw(iq_dispatch_free_qw),
     .wake_all_bcast_bc(wake_all_bcast_bc),
