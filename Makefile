@@ -558,9 +558,12 @@ COVERAGE_DATA := build/coverage/data
 COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
-# The scheduler joins coverage once its vector build is in
+# The scheduler's scalar build takes its top-level tests and trace replays with the unit tests of
+# its queue and of its wakeup and load units.
 coverage_scalar_CHECKS := $(filter-out tbv.% sched.% iq.% wake.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
+coverage_sched_CHECKS = $(SCHED_TESTS:%=sched.%) $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(case)) \
+  $(IQ_TESTS:%=iq.%) $(WAKE_TESTS:%=wake.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
 COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))
 

@@ -14,3 +14,7 @@ coverage_off -file "*dv/formal/*"
 
 // Standard package that Verilator compiles into every class-based testbench
 coverage_off -file "*/verilated_std.sv"
+
+// Scheduler functions that run only at elaboration, switched off by pragmas in their own source
+// grt_iq: the class-list helpers from port_takes to load_code, which size the class codes
+// grt_sched_wake: the port tables from result_domain to load_bus_port, which wire the buses
