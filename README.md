@@ -91,7 +91,7 @@ The stage first builds and runs an unmutated reference with every module in its 
 Each copy then starts from the reference objects, and make recompiles only the files that the fault changed, which is usually one module.
 A fault that adds or removes a member of a module class changes a header that every file includes, so that row recompiles the whole testbench.
 
-`make coverage` merges the coverage data that `make test` writes and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
+`make coverage` merges the coverage data that `make test` writes, for the scalar and vector builds of the rename block and for the scalar build of the scheduler, and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
 `make formal` runs the bounded SymbiYosys proofs of the narrow formal configuration (see [doc/formal.rst](doc/formal.rst)).
 
 ### Release checks
@@ -190,6 +190,7 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 
 `make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`).
 `make lint` and `make elab` include the scheduler as the build `sched`, and `make mutants` runs its own table.
+`make coverage` merges the `sched.*`, `sched_replay.*`, `iq.*` and `wake.*` checks as the build `sched` and checks the figures of every scheduler unit and the cover points of its test plan, which are bound into `grt_sched` from `rtl/sched/checkers/grt_sched_cover.sv`.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 
 | Measure | Target | Result | Measured by |
@@ -200,6 +201,9 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
 | Flip-flop bits and worst slack per stage at 320 MHz | about 14,400 bits, no negative slack | not measured: `make synth-sched` stopped at its time limit inside ABC on a loaded machine, and a second run was stopped unfinished | `make synth-sched` |
 | Deliberate test bugs caught | all 30, at most two waived with a reason | 28 of 30 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
+| Line points of the scheduler's RTL covered by its top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit | 100% (194/194), 100% in each of `grt_iq`, `grt_iq_age`, `grt_sched_dispatch`, `grt_sched_load` and `grt_sched_wake` (`grt_sched` has no point of its own), and the same from the top-level tests and replays alone | `make coverage` (`coverage.sched`) |
+| Branch points of the scheduler's RTL covered, same tests | at least 90% in total and per unit | 100% (138/138), every unit 100%, and the same from the top-level tests and replays alone | `make coverage` (`coverage.sched`) |
+| Cover points of the scheduler's test plan hit | every one, at the top level | 24 of 24 | `make coverage` (`coverage.sched`) |
 
 ## Area revision
 
@@ -244,6 +248,7 @@ The release has the following limits, each described under known issues:
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
 | Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
 | Scheduler vector build and pairing test not built | The scheduler has no vector build yet, and no test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator. |
-| Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
+| Scheduler outside formal | `make formal` covers the rename block only, and the scheduler joins it once its vector build is in. `make coverage` measures the scheduler's scalar build (`coverage.sched`): its top-level tests and replays reach all 194 line points and 138 branch points of its RTL, and all 24 cover points of its test plan. |
+| Package functions outside the coverage figures | Verilator 5.052 puts no line or branch point into a package function, so the snoop, mask and squash rules of `grt_sched_pkg` and the functions of `grt_pkg` are not counted. They run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
