@@ -34,6 +34,7 @@ module grt_sched_cover
     // Queues
     input logic [NumQueues-1:0][QueueEntries-1:0] queue_request_sl,
     input logic [NumQueues-1:0][QueueEntries-1:0] queue_grant_sl,
+    input logic [NumLoadPorts-1:0][QueueEntries-1:0] load_valid_q,
     input logic [NumLoadPorts-1:0][QueueEntries-1:0] load_fill_wait_q,
     input grt_shadow_slot_t [NumLoadPorts-1:0][QueueEntries-1:0] load_track_q,
     input logic [QueueEntries-1:0] i3_valid_q,
@@ -216,6 +217,7 @@ module grt_sched_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && retry);
 
   // Count the waiting loads of both memory queues that one fill wakes
+  // A freed entry can keep its fill-wait bit, so only valid entries count.
   logic shared_fill;
 
   always_comb begin
@@ -225,7 +227,8 @@ module grt_sched_cover
       woken = 0;
       for (int load = 0; load < NumLoadPorts; load++) begin
         for (int entry = 0; entry < QueueEntries; entry++) begin
-          woken += int'(mem_sched_fill_ls[fill].valid && load_fill_wait_q[load][entry]
+          woken += int'(mem_sched_fill_ls[fill].valid && load_valid_q[load][entry]
+              && load_fill_wait_q[load][entry]
               && grt_fill_id_t'(load_track_q[load][entry]) == mem_sched_fill_ls[fill].fill_id);
         end
       end
@@ -416,6 +419,7 @@ bind grt_sched grt_sched_cover u_grt_sched_cover (
       g_queue[1].u_grt_iq.entry_grant_sl,
       g_queue[0].u_grt_iq.entry_grant_sl
     }),
+    .load_valid_q({g_queue[5].u_grt_iq.entry_valid_q, g_queue[4].u_grt_iq.entry_valid_q}),
     .load_fill_wait_q({
       g_queue[5].u_grt_iq.entry_fill_wait_q, g_queue[4].u_grt_iq.entry_fill_wait_q
     }),
