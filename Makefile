@@ -42,6 +42,8 @@ SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_
   dir_retry dir_fill_status dir_shared_fill dir_redirect_shadow dir_flush_delay dir_full_queue dir_five_loads \
   dir_arrival_cancel dir_reset_dispatch random_mix random_knobs random_load random_squash random_full random_fp random_reset \
   perf_issue perf_chain perf_load
+# Tests of the scheduler's cover points
+SCHED_TESTS += dir_queues_full
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
@@ -620,9 +622,12 @@ COVERAGE_DATA := build/coverage/data
 COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
-# The scheduler joins coverage once its vector build is in
+# The scheduler's scalar build takes its top-level tests and trace replays with the unit tests of
+# its queue and of its wakeup and load units.
 coverage_scalar_CHECKS := $(filter-out tbv.% sched.% iq.% wake.% wakev.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
+coverage_sched_CHECKS = $(SCHED_TESTS:%=sched.%) $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(case)) \
+  $(IQ_TESTS:%=iq.%) $(WAKE_TESTS:%=wake.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
 COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))
 

@@ -96,7 +96,7 @@ The stage first builds and runs an unmutated reference with every module in its 
 Each copy then starts from the reference objects, and make recompiles only the files that the fault changed, which is usually one module.
 A fault that adds or removes a member of a module class changes a header that every file includes, so that row recompiles the whole testbench.
 
-`make coverage` merges the coverage data that `make test` writes and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
+`make coverage` merges the coverage data that `make test` writes, for the scalar and vector builds of the rename block and for the scalar build of the scheduler, and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
 `make formal` runs the bounded SymbiYosys proofs of the narrow formal configuration (see [doc/formal.rst](doc/formal.rst)).
 
 ### Release checks
@@ -209,6 +209,7 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 
 `make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`, and `wakev.*` in the vector build).
 `make lint` and `make elab` include the scheduler as the builds `sched` and `sched_vector`, and `make mutants` runs its own table.
+`make coverage` merges the `sched.*`, `sched_replay.*`, `iq.*` and `wake.*` checks as the build `sched` and checks the figures of every scheduler unit and the cover points of its test plan, which are bound into `grt_sched` from `rtl/sched/checkers/grt_sched_cover.sv`.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 
 | Measure | Target | Result | Measured by |
@@ -221,6 +222,9 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
 | Deliberate test bugs caught | all 30, at most two waived with a reason | 28 of 30 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
+| Line points of the scheduler's RTL covered by its top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit | 100% (194/194), 100% in each of `grt_iq`, `grt_iq_age`, `grt_sched_dispatch`, `grt_sched_load` and `grt_sched_wake` (`grt_sched` has no point of its own), and the same from the top-level tests and replays alone | `make coverage` (`coverage.sched`) |
+| Branch points of the scheduler's RTL covered, same tests | at least 90% in total and per unit | 100% (138/138), every unit 100%, and the same from the top-level tests and replays alone | `make coverage` (`coverage.sched`) |
+| Cover points of the scheduler's test plan hit | every one, at the top level | 24 of 24 | `make coverage` (`coverage.sched`) |
 
 ## Area revision
 
@@ -270,6 +274,7 @@ The release has the following limits, each described under known issues:
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
 | Scheduler vector build and pairing test not built | The scheduler has no vector build yet, and no test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator. |
-| Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
+| Scheduler outside formal | `make formal` covers the rename block only, and the scheduler joins it once its vector build is in. `make coverage` measures the scheduler's scalar build (`coverage.sched`): its top-level tests and replays reach all 194 line points and 138 branch points of its RTL, and all 24 cover points of its test plan. |
+| Package functions outside the coverage figures | Verilator 5.052 puts no line or branch point into a package function, so the snoop, mask and squash rules of `grt_sched_pkg` and the functions of `grt_pkg` are not counted. They run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
