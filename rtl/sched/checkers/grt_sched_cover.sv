@@ -400,6 +400,10 @@ bind grt_sched grt_sched_cover u_grt_sched_cover (
     .skid_valid_q(u_grt_sched_dispatch.skid_valid_q),
     .skid_entry_q(u_grt_sched_dispatch.skid_entry_q),
     .queue_request_sl({
+`ifdef GRT_VECTOR
+      g_queue[9].u_grt_iq.entry_request_sl,
+      g_queue[8].u_grt_iq.entry_request_sl,
+`endif
       g_queue[7].u_grt_iq.entry_request_sl,
       g_queue[6].u_grt_iq.entry_request_sl,
       g_queue[5].u_grt_iq.entry_request_sl,
@@ -410,6 +414,10 @@ bind grt_sched grt_sched_cover u_grt_sched_cover (
       g_queue[0].u_grt_iq.entry_request_sl
     }),
     .queue_grant_sl({
+`ifdef GRT_VECTOR
+      g_queue[9].u_grt_iq.entry_grant_sl,
+      g_queue[8].u_grt_iq.entry_grant_sl,
+`endif
       g_queue[7].u_grt_iq.entry_grant_sl,
       g_queue[6].u_grt_iq.entry_grant_sl,
       g_queue[5].u_grt_iq.entry_grant_sl,
