@@ -39,7 +39,7 @@ FORMAL_SIM_TESTS := random
 SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_hit dir_miss_tree dir_pointer_miss \
   dir_retry dir_fill_status dir_shared_fill dir_redirect_shadow dir_flush_delay dir_full_queue dir_five_loads \
   dir_arrival_cancel dir_reset_dispatch random_mix random_knobs random_load random_squash random_full random_fp random_reset \
-  perf_issue perf_chain perf_load
+  perf_issue perf_wide perf_chain perf_load
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=

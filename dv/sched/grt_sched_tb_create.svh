@@ -11,6 +11,7 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
   grt_sched_tb_replay replay;
   grt_sched_tb_replay_perf replay_perf;
   grt_sched_tb_perf_issue perf_issue;
+  grt_sched_tb_perf_wide perf_wide;
   grt_sched_tb_perf_chain perf_chain;
   grt_sched_tb_perf_load perf_load;
   grt_sched_tb_dir_alu_chain dir_alu_chain;
@@ -40,6 +41,7 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
     "replay": begin replay = new(); return replay; end
     "replay_perf": begin replay_perf = new(); return replay_perf; end
     "perf_issue": begin perf_issue = new(); return perf_issue; end
+    "perf_wide": begin perf_wide = new(); return perf_wide; end
     "perf_chain": begin perf_chain = new(); return perf_chain; end
     "perf_load": begin perf_load = new(); return perf_load; end
     "dir_alu_chain": begin dir_alu_chain = new(); return dir_alu_chain; end

@@ -31,6 +31,7 @@ class grt_sched_tb_dispatch;
   int last_retire_cycle;
   int ready_low_cycles;
   int groups;
+  int short_groups;
 
   // Flush raised by the reorder buffer for the next cycle
   bit flush_pending;
@@ -123,6 +124,7 @@ class grt_sched_tb_dispatch;
       env.ports.dispatch_valid = 1'b1;
       groups++;
     end
+    if (taken < size && env.stream.get(fetch_pos) != null) short_groups++;
   endfunction
 
   // Rename one entry into a slot of the group

@@ -19,6 +19,10 @@ class grt_sched_tb_knobs;
   int second_source_rate = 700;
   int third_source_rate = 500;
 
+  // Registers that random sources read and destinations write, the others never
+  int source_registers = ArchRegisters;
+  int dest_first = 0;
+
   // Dependency distance: a source reads the destination of an older micro-op this far back
   int dependent_rate = 600;
   int distance_min = 1;
@@ -56,6 +60,9 @@ class grt_sched_tb_knobs;
 
   // Scheduler model checks of select order and idle ports
   bit check_order = 1'b1;
+
+  // Cause of every idle issue slot, counted by the measurement tests
+  bit count_idle;
 
   function void clear_mix();
     class_weight = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};

@@ -23,10 +23,12 @@ class grt_sched_tb_model;
   // Statistics
   int wakeups;
   int order_checks;
+  grt_sched_tb_idle idle;
 
   function new(grt_sched_tb_env env, grt_sched_tb_knobs knobs);
     this.env = env;
     this.knobs = knobs;
+    if (knobs.count_idle) idle = new(env);
     restart();
   endfunction
 
@@ -46,6 +48,7 @@ class grt_sched_tb_model;
   endfunction
 
   function void on_present(grt_sched_tb_uop uop);
+    if (idle != null) idle.on_present(uop);
   endfunction
 
   // Latest run of a producer whose value can reach a consumer selected in cycle select
@@ -199,6 +202,28 @@ class grt_sched_tb_model;
   function void close_cycle(int select);
     youngest_tag[select % HistoryDepth] = select;
     youngest_number[select % HistoryDepth] = youngest;
+    if (idle != null) idle.close_cycle(select);
+  endfunction
+
+  // Classes of a port whose writeback slot is reserved for a select in a cycle
+  function grt_class_mask_t writeback_blocked(int port, int cycle);
+    grt_class_mask_t mask;
+    int domain;
+    int slot;
+    int wb;
+    mask = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      grt_sched_class_e op_class;
+      op_class = grt_sched_class_e'(c);
+      if (!class_queues(op_class)[port] || class_variable(op_class) || op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE})
+        continue;
+      domain = op_class inside {GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV, GRT_CLASS_I2F} ? 1 : 0;
+      slot = cycle + grt_sched_tb_latency(op_class);
+      wb = int'(result_wb_port(grt_sched_port_e'(port), op_class, grt_sched_domain_e'(domain)));
+      mask[c] = reserve_tag[domain][wb][slot % HistoryDepth] == slot &&
+                reserve_visible[domain][wb][slot % HistoryDepth] <= cycle;
+    end
+    return mask;
   endfunction
 
   // Reservation, broadcast and divider records of a new run

@@ -11,6 +11,7 @@ package grt_sched_tb_pkg;
   `include "grt_sched_tb_program.svh"
   `include "grt_sched_tb_dispatch.svh"
   `include "grt_sched_tb_exec.svh"
+  `include "grt_sched_tb_idle.svh"
   `include "grt_sched_tb_model.svh"
   `include "grt_sched_tb_env.svh"
   `include "grt_sched_tb_tests.svh"

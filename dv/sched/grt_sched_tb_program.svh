@@ -68,7 +68,9 @@ class grt_sched_tb_program;
   endfunction
 
   function grt_sched_tb_operand_t random_dest(grt_sched_domain_e domain);
-    return operand(domain, domain == GRT_SCHED_INT ? rng.range(1, 31) : rng.range(0, 31));
+    int first;
+    first = domain == GRT_SCHED_INT && knobs.dest_first < 1 ? 1 : knobs.dest_first;
+    return operand(domain, rng.range(first, ArchRegisters - 1));
   endfunction
 
   // Read the destination of a recent entry of the domain at the dependency rate, else any register
@@ -83,7 +85,7 @@ class grt_sched_tb_program;
         if (grt_sched_tb_renamed(entries[pos].dest) && entries[pos].dest.domain == domain) return entries[pos].dest;
       end
     end
-    return operand(domain, rng.range(0, 31));
+    return operand(domain, rng.range(0, knobs.source_registers - 1));
   endfunction
 
   function grt_sched_tb_inst random_inst();

@@ -68,13 +68,76 @@ class grt_sched_tb_test;
                                      load_distance_max, load_distance_exact, load_links));
   endfunction
 
-  function void report_throughput(grt_sched_tb_env env);
+  function real report_throughput(grt_sched_tb_env env);
     int cycles;
+    real rate;
     cycles = env.last_issue_cycle - env.first_issue_cycle + 1;
-    grt_sched_tb_log::info($sformatf("issues per cycle %0.2f (%0d issues in %0d cycles)",
-                                     real'(env.exec.issues) / real'(cycles), env.exec.issues, cycles));
+    rate = real'(env.exec.issues) / real'(cycles);
+    grt_sched_tb_log::info($sformatf("issues per cycle %0.2f (%0d issues in %0d cycles)", rate, env.exec.issues,
+                                     cycles));
     for (int p = 0; p < NumPorts; p++)
       grt_sched_tb_log::info($sformatf("port %s issued %0d", grt_sched_port_e'(p), env.exec.issues_port[p]));
+    return rate;
+  endfunction
+
+  // Count the idle issue slots by cause over the select cycles of the first and last issue
+  function void report_idle(grt_sched_tb_env env);
+    if (env.model.idle == null) return;
+    env.model.idle.report(env.first_issue_cycle - 1, env.last_issue_cycle - 1);
+  endfunction
+
+  // Share of the stream on each port group, and the issue rate that the mix and the group sizes allow
+  function real group_load(string name, grt_queue_mask_t group, real rate, ref real share[NumClasses]);
+    real demand;
+    demand = 0.0;
+    for (int c = 0; c < NumClasses; c++)
+      if ((class_queues(grt_sched_class_e'(c)) & ~group) == '0) demand += share[c];
+    grt_sched_tb_log::info($sformatf("port group %s share %0.3f load %0.3f of %0d ports at %0.2f per cycle", name,
+                                     demand, rate * demand / real'($countones(group)), $countones(group), rate));
+    return rate * demand / real'($countones(group));
+  endfunction
+
+  function real report_mix(ref real loads[3]);
+    real share[NumClasses];
+    real total;
+    real sizes;
+    real rate;
+    real bound;
+    real demand;
+    string line;
+    total = 0.0;
+    foreach (knobs.class_weight[c]) total += real'(knobs.class_weight[c]);
+    line = "class mix";
+    for (int c = 0; c < NumClasses; c++) begin
+      share[c] = c < knobs.class_weight.size() ? real'(knobs.class_weight[c]) / total : 0.0;
+      if (share[c] != 0.0) line = {line, $sformatf(" %s %0.3f", grt_sched_class_e'(c), share[c])};
+    end
+    grt_sched_tb_log::info(line);
+
+    // Mean group size, where a drawn size of zero presents one micro-op
+    total = 0.0;
+    sizes = 0.0;
+    foreach (knobs.group_size_weight[n]) begin
+      total += real'(knobs.group_size_weight[n]);
+      sizes += real'(knobs.group_size_weight[n] * (n == 0 ? 1 : n));
+    end
+    rate = sizes / total * real'(1000 - knobs.bubble_rate) / 1000.0 * real'(1000 - knobs.empty_group_rate) / 1000.0;
+    grt_sched_tb_log::info($sformatf("dispatch at most %0.2f micro-ops per cycle from the group sizes", rate));
+    loads[0] = group_load("I0-I3", 8'b0000_1111, rate, share);
+    loads[1] = group_load("M0-M1", 8'b0011_0000, rate, share);
+    loads[2] = group_load("F0-F1", 8'b1100_0000, rate, share);
+
+    // Every set of ports carries at most one micro-op per port per cycle
+    bound = rate;
+    for (int set = 1; set < 2 ** NumPorts; set++) begin
+      demand = 0.0;
+      for (int c = 0; c < NumClasses; c++)
+        if ((class_queues(grt_sched_class_e'(c)) & ~grt_queue_mask_t'(set)) == '0) demand += share[c];
+      if (demand > 0.0 && real'($countones(set)) / demand < bound) bound = real'($countones(set)) / demand;
+    end
+    grt_sched_tb_log::info($sformatf("bound of the mix %0.2f issues per cycle (dispatch rate and port capacity, writeback conflicts not counted)",
+                                     bound));
+    return bound;
   endfunction
 
   function void check(bit condition, string message);
@@ -212,10 +275,43 @@ class grt_sched_tb_perf_issue extends grt_sched_tb_test;
     knobs.class_weight = '{40, 10, 8, 0, 6, 18, 0, 16, 4, 4, 0};
     knobs.dependent_rate = 0;
     knobs.uops = 8000;
+    knobs.count_idle = 1'b1;
   endfunction
 
   virtual function void finish(grt_sched_tb_env env);
-    report_throughput(env);
+    real loads[3];
+    void'(report_mix(loads));
+    void'(report_throughput(env));
+    report_idle(env);
+  endfunction
+endclass
+
+// Full groups of truly independent micro-ops, each port group loaded to three quarters
+class grt_sched_tb_perf_wide extends grt_sched_tb_test;
+  real target_rate = 5.7;
+  real max_load = 0.75;
+
+  virtual function void configure();
+    knobs.quiet();
+    knobs.class_weight = '{42, 8, 0, 0, 0, 18, 7, 25, 0, 0, 0};
+    knobs.dependent_rate = 0;
+    knobs.source_registers = 4;
+    knobs.dest_first = 4;
+    knobs.group_size_weight = '{0, 0, 0, 0, 0, 0, 1};
+    knobs.retire_idle_rate = 0;
+    knobs.uops = 12000;
+    knobs.count_idle = 1'b1;
+  endfunction
+
+  virtual function void finish(grt_sched_tb_env env);
+    real loads[3];
+    real rate;
+    void'(report_mix(loads));
+    foreach (loads[g]) check(loads[g] <= max_load + 1.0e-9, $sformatf("port group %0d is loaded to %0.3f", g, loads[g]));
+    grt_sched_tb_log::info($sformatf("short groups while ready allowed a full one: %0d", env.dispatch.short_groups));
+    rate = report_throughput(env);
+    report_idle(env);
+    check(rate >= target_rate, $sformatf("%0.2f issues per cycle, below the target of %0.2f", rate, target_rate));
   endfunction
 endclass
 
@@ -232,7 +328,7 @@ class grt_sched_tb_perf_chain extends grt_sched_tb_test;
 
   virtual function void finish(grt_sched_tb_env env);
     report_chains();
-    report_throughput(env);
+    void'(report_throughput(env));
   endfunction
 endclass
 
@@ -250,6 +346,6 @@ class grt_sched_tb_perf_load extends grt_sched_tb_test;
 
   virtual function void finish(grt_sched_tb_env env);
     report_loads();
-    report_throughput(env);
+    void'(report_throughput(env));
   endfunction
 endclass

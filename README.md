@@ -194,12 +194,16 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Issues per cycle on a saturating stream of independent micro-ops over the eight ports, six dispatched per cycle | none | 4.78 | `make test` (`sched.perf_issue`) |
+| Micro-ops issued per cycle from the first issue to the last, full groups of six independent micro-ops (ALU 42%, branch 8%, load 18%, store 7%, FMA 25%), which load the integer, memory and FP port groups to three quarters each | at least 5.7 | 5.96 | `make test` (`sched.perf_wide`) |
+| Issues per cycle on a random stream whose sources read random registers, in groups of one to six micro-ops (4.86 on average) | none, the mix allows 4.86 | 4.78 | `make test` (`sched.perf_issue`) |
 | Single-cycle dependents selected in the cycle after their producer | every link of a chain | every link of a 64-long chain; 0.768 of the links in a mixed stream of interleaved chains, where the others lose the select to an older eligible micro-op of their queue | `make test` (`sched.dir_alu_chain`, `sched.perf_chain`) |
 | Cycles from a load's select to its dependent's select on a hit | 4 | 4 in every directed case; in a load-heavy random stream at least 4, exactly 4 for 2,698 of 3,574 dependents, mean 5.99 | `make test` (`sched.dir_load_hit`, `sched.perf_load`) |
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
 | Flip-flop bits and worst slack per stage at 320 MHz | about 14,400 bits, no negative slack | not measured: `make synth-sched` stopped at its time limit inside ABC on a loaded machine, and a second run was stopped unfinished | `make synth-sched` |
 | Deliberate test bugs caught | all 30, at most two waived with a reason | 28 of 30 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
+
+Both measurement tests count every idle issue slot (one port in one select cycle) by its cause in the testbench's model.
+In `sched.perf_wide` all 4,112 idle slots of 16,160 found no waiting entry in their queue, and dispatch ready was low in 11 cycles of the run. In `sched.perf_issue` 3,512 of the 5,429 idle slots had no entry, 1,468 had entries whose sources were not ready, and 449 were held by a reserved writeback slot (int WB2 on I2, int WB3 on I3 and FP WB1 on F1), with no slot lost to a cancel or a busy divider.
 
 ## Area revision
 
