@@ -40,9 +40,14 @@ SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_
   dir_retry dir_fill_status dir_shared_fill dir_redirect_shadow dir_flush_delay dir_full_queue dir_five_loads \
   dir_arrival_cancel dir_reset_dispatch random_mix random_knobs random_load random_squash random_full random_fp random_reset \
   perf_issue perf_wide perf_chain perf_load
+# Tests of the scheduler's vector build, every scalar test and the vector tests
+SCHEDV_TESTS := $(SCHED_TESTS) random_vector dir_vector_notice random_vector_squash
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
+# The scheduler's vector units are not in the RTL yet, so the queues reject vector sources and drop the vector domain.
+KNOWN_ISSUES += schedv.random_vector schedv.dir_vector_notice schedv.random_vector_squash
+KNOWN_ISSUES += schedv_replay.vaxpy schedv_replay.vgather schedv_replay.vmask schedv_replay.vscalar schedv_replay.vflight
 
 export KNOWN_ISSUES
 
@@ -85,13 +90,16 @@ SLANG := slang -Wextra -Werror $(SLANG_WAIVERS)
 LINT_BUILDS := scalar small checkers vector sched sched_checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
   $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(WAKE_TESTS:%=wake.%) $(FORMAL_SIM_TESTS:%=formal_sim.%) \
-  $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%)
+  $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%) $(SCHEDV_TESTS:%=schedv.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
 
 # Scheduler replay of every integer and FP program, and its throughput on each
 SCHED_REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(case) sched_replay_perf.$(case))
+
+# Scheduler replay of every vector program in the scheduler's vector build
+SCHEDV_REPLAY_CHECKS = $(CASES_VEC:%=schedv_replay.%)
 
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
@@ -101,7 +109,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: area area-run area-report
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-iq build-formal_sim
-.PHONY: build-sched_tb synth-run synth-sched sta sta-check sta-run
+.PHONY: build-sched_tb build-sched_tb_vector synth-run synth-sched sta sta-check sta-run
 
 all: ci
 
@@ -196,6 +204,9 @@ build-formal_sim:
 build-sched_tb:
 	@$(call build,sched_tb,grt_sched_tb,$(sched_checkers_FILES) -f dv/sched/tb.f)
 
+build-sched_tb_vector:
+	@$(call build,sched_tb_vector,grt_sched_tb,-f rtl/sched/grt_sched_vector.f -f rtl/sched/grt_sched_checkers.f -f dv/sched/tb.f)
+
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
   $(CHECK) test $(1) --expect '^PASS $(3) seed $(or $(SEED),[0-9]+)( |$$)' --timeout $(TEST_TIMEOUT) -- \
@@ -205,7 +216,7 @@ run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
 test:
 	@rm -rf build/results/test
 	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%) \
-	  $(SCHED_REPLAY_CHECKS:%=test-%)
+	  $(SCHED_REPLAY_CHECKS:%=test-%) $(SCHEDV_REPLAY_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
 test-mvelim.%: build-mvelim
@@ -261,6 +272,12 @@ test-sched_replay.%: build-sched_tb case-trace.%
 test-sched_replay_perf.%: build-sched_tb case-trace.%
 	@$(call run_test,sched_replay_perf.$*,build/sched_tb/grt_sched_tb,replay_perf) +trace_file=build/cases/$*.trace
 	@grep -h '^\[[0-9]*\] throughput' build/logs/sched_replay_perf.$*.log | sed 's/^/       /' || true
+
+test-schedv.%: build-sched_tb_vector
+	@$(call run_test,schedv.$*,build/sched_tb_vector/grt_sched_tb,$*)
+
+test-schedv_replay.%: build-sched_tb_vector case-trace.%
+	@$(call run_test,schedv_replay.$*,build/sched_tb_vector/grt_sched_tb,replay) +trace_file=build/cases/$*.trace
 
 test-formal_sim.%: build-formal_sim
 	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
@@ -545,7 +562,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/sched_tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -557,7 +574,7 @@ COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
 # The scheduler joins coverage once its vector build is in
-coverage_scalar_CHECKS := $(filter-out tbv.% sched.% iq.% wake.%,$(TEST_CHECKS))
+coverage_scalar_CHECKS := $(filter-out tbv.% sched.% schedv.% iq.% wake.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
 COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))

@@ -15,6 +15,9 @@ module grt_sched_tb;
   grt_spec_t sched_exec_cancel_cm;
   grt_spec_t sched_exec_confirm_cm;
   grt_rob_ref_t [NumDividers-1:0] exec_sched_notice_ex;
+`ifdef GRT_VECTOR
+  grt_rob_ref_t vmem_sched_notice_ex;
+`endif
   grt_rob_ref_t branch_sched_redirect_ex;
   grt_rob_ref_t rob_sched_flush_rt;
   grt_sched_wakeup_t [NumDomains-1:0][WbPorts-1:0] sched_rename_wakeup_dl;
@@ -32,6 +35,9 @@ module grt_sched_tb;
     .sched_exec_cancel_cm    (sched_exec_cancel_cm),
     .sched_exec_confirm_cm   (sched_exec_confirm_cm),
     .exec_sched_notice_ex    (exec_sched_notice_ex),
+`ifdef GRT_VECTOR
+    .vmem_sched_notice_ex    (vmem_sched_notice_ex),
+`endif
     .branch_sched_redirect_ex(branch_sched_redirect_ex),
     .rob_sched_flush_rt      (rob_sched_flush_rt),
     .sched_rename_wakeup_dl  (sched_rename_wakeup_dl),
@@ -50,6 +56,9 @@ module grt_sched_tb;
     load_sched_status_ls = ports.status;
     mem_sched_fill_ls = ports.fill;
     exec_sched_notice_ex = ports.notice;
+`ifdef GRT_VECTOR
+    vmem_sched_notice_ex = ports.vector_notice;
+`endif
     branch_sched_redirect_ex = ports.redirect;
     rob_sched_flush_rt = ports.flush;
   endtask

@@ -30,6 +30,11 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
   grt_sched_tb_dir_five_loads dir_five_loads;
   grt_sched_tb_dir_arrival_cancel dir_arrival_cancel;
   grt_sched_tb_dir_reset_dispatch dir_reset_dispatch;
+`ifdef GRT_VECTOR
+  grt_sched_tb_random_vector random_vector;
+  grt_sched_tb_random_vector_squash random_vector_squash;
+  grt_sched_tb_dir_vector_notice dir_vector_notice;
+`endif
   case (name)
     "random_mix": begin random_mix = new(); return random_mix; end
     "random_knobs": begin random_knobs = new(); return random_knobs; end
@@ -60,6 +65,11 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
     "dir_five_loads": begin dir_five_loads = new(); return dir_five_loads; end
     "dir_arrival_cancel": begin dir_arrival_cancel = new(); return dir_arrival_cancel; end
     "dir_reset_dispatch": begin dir_reset_dispatch = new(); return dir_reset_dispatch; end
+`ifdef GRT_VECTOR
+    "random_vector": begin random_vector = new(); return random_vector; end
+    "random_vector_squash": begin random_vector_squash = new(); return random_vector_squash; end
+    "dir_vector_notice": begin dir_vector_notice = new(); return dir_vector_notice; end
+`endif
     default: return null;
   endcase
 endfunction

@@ -158,6 +158,9 @@ class grt_sched_tb_env;
     grt_sched_tb_log::info($sformatf("hits %0d misses %0d retries %0d shared fills %0d notices %0d drops %0d redirects %0d flushes %0d resets %0d",
                                      exec.hits, exec.misses, exec.retries, exec.shared_fills, exec.notices, exec.drops,
                                      exec.redirects, exec.flushes, resets));
+    if (VectorBuild)
+      grt_sched_tb_log::info($sformatf("vector micro-ops %0d vector-load notices %0d", exec.vector_uops,
+                                       exec.vector_notices));
     grt_sched_tb_log::info($sformatf("dispatch ready low in %0d cycles", dispatch.ready_low_cycles));
     test.finish(this);
     $display("PASS %s seed %0d", knobs.test_name, knobs.seed);

@@ -20,8 +20,10 @@ class grt_sched_tb_exec;
   int fill_owner[FillIds];
   int fills_at[int];
 
-  // Divider records
+  // Divider records, and the vector loads waiting for their notice with the cycles their notices take
   grt_sched_tb_instance divider[NumDividers];
+  grt_sched_tb_instance vector_loads[$];
+  bit vector_notice_taken[int];
 
   // Resolved mispredicted branches waiting to redirect, and the redirect of this cycle
   grt_sched_tb_uop resolved[$];
@@ -37,6 +39,9 @@ class grt_sched_tb_exec;
   int redirects;
   int flushes;
   int notices;
+  int vector_notices;
+  int vector_uops;
+  int vector_speculative;
   int drops;
   int completions;
   int shared_fills;
@@ -59,6 +64,8 @@ class grt_sched_tb_exec;
       fill_owner[i] = -1;
     end
     for (int d = 0; d < NumDividers; d++) divider[d] = null;
+    vector_loads.delete();
+    vector_notice_taken.delete();
     resolved.delete();
     redirect_now = null;
     flush_now = null;
@@ -169,14 +176,25 @@ class grt_sched_tb_exec;
     run.select_cycle = select;
     run.spec = issue.spec;
     run.writes = uop.dest.valid;
-    run.wb_domain = uop.dest.valid ? int'(uop.dest.domain) :
-                         (op_class inside {GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV, GRT_CLASS_I2F} ? 1 : 0);
+    run.wb_domain = grt_sched_tb_result_domain(op_class, uop.dest);
     run.wb_port = int'(result_wb_port(grt_sched_port_e'(port), op_class, grt_sched_domain_e'(run.wb_domain)));
     latency = grt_sched_tb_latency(op_class);
-    if (op_class == GRT_CLASS_STORE) begin
+    if (grt_sched_tb_store(op_class)) begin
       run.writes = 1'b0;
       run.wb_cycle = select + 1;
       run.broadcast_cycle = Never;
+    end else if (grt_sched_tb_vector_load(op_class)) begin
+      // One notice per cycle, in any order among the loads in flight
+      if (vector_loads.size() >= VectorLoadRecords)
+        grt_sched_tb_log::error($sformatf("%s is selected in %0d while %0d vector loads hold every record",
+                                          uop.describe(), select, vector_loads.size()));
+      run.notice_cycle = select + 1 + (uop.inst.divide_latency >= 0 ? uop.inst.divide_latency :
+                                       rng.range(knobs.vector_load_min, knobs.vector_load_max));
+      while (vector_notice_taken.exists(run.notice_cycle)) run.notice_cycle++;
+      vector_notice_taken[run.notice_cycle] = 1'b1;
+      run.broadcast_cycle = run.notice_cycle + WbNotice - 1;
+      run.wb_cycle = run.notice_cycle + WbNotice;
+      vector_loads.push_back(run);
     end else if (class_variable(op_class)) begin
       run.divider = int'(class_divider(op_class));
       if (divider[run.divider] != null)
@@ -217,6 +235,8 @@ class grt_sched_tb_exec;
     env.model.record_instance(run);
     issues++;
     issues_port[port]++;
+    if (port >= NumScalarPorts) vector_uops++;
+    if (port >= NumScalarPorts && issue.spec != 0) vector_speculative++;
     grt_sched_tb_log::trace($sformatf("issue port %0d select %0d spec %h %s", port, select, run.spec,
                                       uop.describe()));
   endfunction
@@ -281,6 +301,10 @@ class grt_sched_tb_exec;
       loose_bits[cycle + 1][run.own_bit] = 1'b1;
     end
     if (run.divider >= 0 && divider[run.divider] == run) divider[run.divider] = null;
+    foreach (vector_loads[i]) if (vector_loads[i] == run) begin
+      vector_loads.delete(i);
+      break;
+    end
     grt_sched_tb_log::trace($sformatf("drop select %0d %s", run.select_cycle, run.uop.describe()));
   endfunction
 
@@ -294,6 +318,7 @@ class grt_sched_tb_exec;
       end
     for (int d = 0; d < NumDividers; d++)
       if (divider[d] != null && divider[d].uop.squash_cycle <= cycle) divider[d] = null;
+    for (int i = vector_loads.size() - 1; i >= 0; i--) if (vector_loads[i].uop.squash_cycle <= cycle) vector_loads.delete(i);
     for (int i = resolved.size() - 1; i >= 0; i--) if (resolved[i].squashed) resolved.delete(i);
   endfunction
 
@@ -335,6 +360,7 @@ class grt_sched_tb_exec;
     env.ports.status = '0;
     env.ports.fill = '0;
     env.ports.notice = '0;
+    env.ports.vector_notice = '0;
     env.ports.redirect = '0;
 
     // Statuses of the loads selected four cycles ago
@@ -388,6 +414,19 @@ class grt_sched_tb_exec;
       divider[d] = null;
       notices++;
     end
+
+    // Notice of the vector load unit
+    foreach (vector_loads[i]) begin
+      run = vector_loads[i];
+      if (run.notice_cycle != cycle) continue;
+      env.ports.vector_notice.valid = 1'b1;
+      env.ports.vector_notice.rob = run.uop.rob;
+      run.notice_sent = 1'b1;
+      vector_loads.delete(i);
+      vector_notices++;
+      break;
+    end
+    vector_notice_taken.delete(cycle);
 
     // Redirect on the oldest resolved mispredicted branch
     redirect_now = null;

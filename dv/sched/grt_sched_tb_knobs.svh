@@ -48,6 +48,16 @@ class grt_sched_tb_knobs;
   int divide_min = 1;
   int divide_max = 24;
 
+  // Vector operands, and the vector load unit's cycles from select to notice
+  int accumulator_rate = 300;
+  int masked_rate = 200;
+  int vector_scalar_rate = 400;
+  int fp_scalar_rate = 300;
+  int stride_rate = 300;
+  int index_rate = 200;
+  int vector_load_min = 1;
+  int vector_load_max = 30;
+
   // Branch unit and reorder buffer
   int mispredict_rate = 30;
   int exception_rate = 3;

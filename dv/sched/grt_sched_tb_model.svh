@@ -19,6 +19,7 @@ class grt_sched_tb_model;
   // Broadcasts by cycle, and the recent divides of each divider
   grt_sched_tb_instance broadcasts[int][$];
   grt_sched_tb_instance divides[NumDividers][$];
+  grt_sched_tb_instance vector_loads[$];
 
   // Statistics
   int wakeups;
@@ -45,6 +46,7 @@ class grt_sched_tb_model;
     youngest = -1;
     broadcasts.delete();
     for (int d = 0; d < NumDividers; d++) divides[d].delete();
+    vector_loads.delete();
   endfunction
 
   function void on_present(grt_sched_tb_uop uop);
@@ -60,8 +62,39 @@ class grt_sched_tb_model;
   endfunction
 
   function int result_domain(grt_sched_tb_uop uop);
-    if (uop.dest.valid) return int'(uop.dest.domain);
-    return uop.inst.op_class inside {GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV, GRT_CLASS_I2F} ? 1 : 0;
+    return grt_sched_tb_result_domain(uop.inst.op_class, uop.dest);
+  endfunction
+
+  // Vector-load records held in the registered state of a cycle
+  function int vector_records(int cycle);
+    int held;
+    held = 0;
+    foreach (vector_loads[i]) begin
+      grt_sched_tb_instance load;
+      int free;
+      load = vector_loads[i];
+      if (load.select_cycle >= cycle) continue;
+      free = load.notice_cycle + 1;
+      if (load.cancelled && load.drop_cycle + 1 < free) free = load.drop_cycle + 1;
+      if (load.uop.squash_cycle + 1 < free) free = load.uop.squash_cycle + 1;
+      if (cycle < free) held++;
+    end
+    return held;
+  endfunction
+
+  // Whether a writeback slot is in the registered reservations of a cycle
+  function bit reserved(int domain, int wb, int slot, int cycle);
+    return reserve_tag[domain][wb][slot % HistoryDepth] == slot && reserve_visible[domain][wb][slot % HistoryDepth] <= cycle;
+  endfunction
+
+  // Writeback slot of a class on a port taken in the registered reservations of a cycle
+  function bit slot_taken(grt_sched_class_e op_class, int port, int domain, int cycle);
+    int slot;
+    slot = cycle + grt_sched_tb_latency(op_class);
+    if (grt_sched_tb_both_wb0(op_class))
+      return reserved(int'(GRT_SCHED_INT), 0, slot, cycle) || reserved(int'(GRT_SCHED_FP), 0, slot, cycle);
+    return reserved(domain, int'(result_wb_port(grt_sched_port_e'(port), op_class, grt_sched_domain_e'(domain))), slot,
+                    cycle);
   endfunction
 
   function bit divider_busy(int number, int cycle);
@@ -82,10 +115,6 @@ class grt_sched_tb_model;
   // Every unknown counts against eligibility, so that the order checks never fail on a guess.
   function bit eligible(grt_sched_tb_uop uop, int port, int cycle);
     grt_sched_class_e op_class;
-    int latency;
-    int slot;
-    int domain;
-    int wb;
     if (cycle <= env.first_cycle || cycle < uop.present_cycle + 2) return 1'b0;
 
     // In the queue: a younger micro-op has been selected, and queue writes are in order
@@ -103,17 +132,12 @@ class grt_sched_tb_model;
       if (uop.src[k].valid && uop.producer[k] != null && source_instance(uop.producer[k], cycle) == null)
         return 1'b0;
 
-    // Writeback slot free and divider free
+    // Writeback slot free, divider free and a vector-load record free
     op_class = uop.inst.op_class;
-    if (op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE}) return 1'b1;
+    if (grt_sched_tb_vector_load(op_class)) return vector_records(cycle) < VectorLoadRecords;
+    if (grt_sched_tb_memory(op_class)) return 1'b1;
     if (class_variable(op_class)) return !divider_busy(int'(class_divider(op_class)), cycle);
-    latency = grt_sched_tb_latency(op_class);
-    slot = cycle + latency;
-    domain = result_domain(uop);
-    wb = int'(result_wb_port(grt_sched_port_e'(port), op_class, grt_sched_domain_e'(domain)));
-    if (reserve_tag[domain][wb][slot % HistoryDepth] == slot && reserve_visible[domain][wb][slot % HistoryDepth] <= cycle)
-      return 1'b0;
-    return 1'b1;
+    return !slot_taken(op_class, port, result_domain(uop), cycle);
   endfunction
 
   // The facts behind an eligibility, for error messages
@@ -208,20 +232,12 @@ class grt_sched_tb_model;
   // Classes of a port whose writeback slot is reserved for a select in a cycle
   function grt_class_mask_t writeback_blocked(int port, int cycle);
     grt_class_mask_t mask;
-    int domain;
-    int slot;
-    int wb;
     mask = '0;
     for (int c = 0; c < NumClasses; c++) begin
       grt_sched_class_e op_class;
       op_class = grt_sched_class_e'(c);
-      if (!class_queues(op_class)[port] || class_variable(op_class) || op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE})
-        continue;
-      domain = op_class inside {GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV, GRT_CLASS_I2F} ? 1 : 0;
-      slot = cycle + grt_sched_tb_latency(op_class);
-      wb = int'(result_wb_port(grt_sched_port_e'(port), op_class, grt_sched_domain_e'(domain)));
-      mask[c] = reserve_tag[domain][wb][slot % HistoryDepth] == slot &&
-                reserve_visible[domain][wb][slot % HistoryDepth] <= cycle;
+      if (!class_queues(op_class)[port] || class_variable(op_class) || grt_sched_tb_memory(op_class)) continue;
+      mask[c] = slot_taken(op_class, port, grt_sched_tb_result_domain(op_class, '0), cycle);
     end
     return mask;
   endfunction
@@ -249,6 +265,10 @@ class grt_sched_tb_model;
         reserve_visible[domain][run.wb_port][slot % HistoryDepth] = visible;
       reserve_tag[domain][run.wb_port][slot % HistoryDepth] = slot;
     end
+    if (grt_sched_tb_vector_load(op_class)) begin
+      vector_loads.push_back(run);
+      if (vector_loads.size() > 256) void'(vector_loads.pop_front());
+    end
     if (run.writes) broadcasts[run.broadcast_cycle].push_back(run);
   endfunction
 
@@ -256,8 +276,7 @@ class grt_sched_tb_model;
   function bit reserves(grt_sched_tb_uop uop);
     grt_sched_class_e op_class;
     op_class = uop.inst.op_class;
-    return !class_variable(op_class) && !(op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE}) &&
-           grt_sched_tb_latency(op_class) > 1;
+    return !class_variable(op_class) && !grt_sched_tb_memory(op_class) && grt_sched_tb_latency(op_class) > 1;
   endfunction
 
   // A micro-op selected in the cycle of the squash that drops it never shows on the issue output but keeps its

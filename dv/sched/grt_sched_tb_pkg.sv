@@ -16,5 +16,6 @@ package grt_sched_tb_pkg;
   `include "grt_sched_tb_env.svh"
   `include "grt_sched_tb_tests.svh"
   `include "grt_sched_tb_directed.svh"
+  `include "grt_sched_tb_vector.svh"
   `include "grt_sched_tb_create.svh"
 endpackage

@@ -9,6 +9,8 @@ class grt_sched_tb_program;
 
   // Random stream, or a fixed list from a trace or a directed test
   bit fixed;
+  int vector_entries;
+  int dropped_sources;
   string path;
   int line_number;
 
@@ -45,15 +47,16 @@ class grt_sched_tb_program;
 
   // Directed entry
   function grt_sched_tb_inst add(grt_sched_class_e op_class, string dest, string src0 = "-", string src1 = "-",
-                                 string src2 = "-");
+                                 string src2 = "-", string src3 = "-", string src4 = "-");
     grt_sched_tb_inst inst;
+    string names[5];
     inst = new();
     fixed = 1'b1;
     inst.op_class = op_class;
     inst.dest = parse_register(dest);
-    inst.src[0] = parse_register(src0);
-    inst.src[1] = parse_register(src1);
-    inst.src[2] = parse_register(src2);
+    names = '{src0, src1, src2, src3, src4};
+    for (int k = 0; k < NumSources; k++) inst.src[k] = parse_register(names[k]);
+    for (int k = NumSources; k < 5; k++) if (names[k] != "-") fail($sformatf("source %0d in the scalar build", k));
     append(inst);
     return inst;
   endfunction
@@ -127,6 +130,30 @@ class grt_sched_tb_program;
         inst.src[0] = random_source(GRT_SCHED_FP);
         if (rng.chance(knobs.second_source_rate)) inst.src[1] = random_source(GRT_SCHED_FP);
       end
+`ifdef GRT_VECTOR
+      GRT_CLASS_VALU, GRT_CLASS_VFMA: begin
+        inst.dest = random_dest(GRT_SCHED_VEC);
+        inst.src[0] = random_source(GRT_SCHED_VEC);
+        if (rng.chance(knobs.second_source_rate)) inst.src[1] = random_source(GRT_SCHED_VEC);
+        if (rng.chance(knobs.accumulator_rate)) inst.src[2] = inst.dest;
+        if (rng.chance(knobs.masked_rate)) inst.src[3] = operand(GRT_SCHED_VEC, 0);
+        if (rng.chance(knobs.vector_scalar_rate))
+          inst.src[4] = random_source(rng.chance(knobs.fp_scalar_rate) ? GRT_SCHED_FP : GRT_SCHED_INT);
+      end
+      GRT_CLASS_V2S: begin
+        inst.dest = random_dest(rng.chance(knobs.fp_scalar_rate) ? GRT_SCHED_FP : GRT_SCHED_INT);
+        inst.src[0] = random_source(GRT_SCHED_VEC);
+        if (rng.chance(knobs.masked_rate)) inst.src[3] = operand(GRT_SCHED_VEC, 0);
+      end
+      GRT_CLASS_VLOAD, GRT_CLASS_VSTORE: begin
+        if (inst.op_class == GRT_CLASS_VLOAD) inst.dest = random_dest(GRT_SCHED_VEC);
+        inst.src[0] = random_source(GRT_SCHED_INT);
+        if (rng.chance(knobs.stride_rate)) inst.src[1] = random_source(GRT_SCHED_INT);
+        if (inst.op_class == GRT_CLASS_VSTORE || rng.chance(knobs.index_rate))
+          inst.src[2] = random_source(GRT_SCHED_VEC);
+        if (rng.chance(knobs.masked_rate)) inst.src[3] = operand(GRT_SCHED_VEC, 0);
+      end
+`endif
       default: begin
         inst.dest = random_dest(GRT_SCHED_INT);
         inst.src[0] = random_source(GRT_SCHED_INT);
@@ -146,8 +173,10 @@ class grt_sched_tb_program;
     int index;
     result = '0;
     if (text == "-") return result;
-    if (text.len() < 2 || text.len() > 3 || (text[0] != "x" && text[0] != "f") || (text.len() == 3 && text[1] == "0"))
+    if (text.len() < 2 || text.len() > 3 || (text[0] != "x" && text[0] != "f" && text[0] != "v") ||
+        (text.len() == 3 && text[1] == "0"))
       fail($sformatf("bad register \"%s\"", text));
+    if (text[0] == "v" && !VectorBuild) fail($sformatf("vector register \"%s\" in the scalar build", text));
     index = 0;
     for (int i = 1; i < text.len(); i++) begin
       if (text[i] < "0" || text[i] > "9") fail($sformatf("bad register \"%s\"", text));
@@ -156,6 +185,9 @@ class grt_sched_tb_program;
     if (index > 31) fail($sformatf("bad register \"%s\"", text));
     result.valid = 1'b1;
     result.domain = text[0] == "f" ? GRT_SCHED_FP : GRT_SCHED_INT;
+`ifdef GRT_VECTOR
+    if (text[0] == "v") result.domain = GRT_SCHED_VEC;
+`endif
     result.index = 5'(index);
     return result;
   endfunction
@@ -265,19 +297,131 @@ class grt_sched_tb_program;
       inst.name = fields[1];
       inst.dest = parse_register(fields[4]);
       if (!grt_sched_tb_renamed(inst.dest)) inst.dest = '0;
+      inst.src = '{default: '0};
       int_sources = 0;
-      for (int k = 0; k < NumSources; k++) begin
+      for (int k = 0; k < TraceSources; k++) begin
         inst.src[k] = parse_register(fields[5 + k]);
         if (inst.src[k].valid && inst.src[k].domain == GRT_SCHED_INT && inst.src[k].index == 0) inst.src[k] = '0;
         if (inst.src[k].valid && inst.src[k].domain == GRT_SCHED_INT) int_sources++;
       end
       if (int_sources > 2) fail("more than two integer sources");
+      if (read_vector(inst, fields)) continue;
       inst.op_class = trace_class(fields[1], fields[2], fields[3], inst);
       arrange_sources(inst);
       append(inst);
     end
     $fclose(fd);
     if (entries.size() == 0) grt_sched_tb_log::error($sformatf("%s holds no instruction", path));
-    grt_sched_tb_log::info($sformatf("loaded %0d instructions from %s", entries.size(), path));
+    grt_sched_tb_log::info($sformatf("loaded %0d micro-ops from %s, %0d of them vector, %0d source operands left out",
+                                     entries.size(), path, vector_entries, dropped_sources));
   endfunction
+
+  // Vector lines: a micro-op per register of the group, sources placed by the queue's positions
+  function bit read_vector(grt_sched_tb_inst inst, string fields[$]);
+    int group;
+    bit masked;
+    bit vector;
+    string flags;
+    flags = fields[3];
+    group = 1;
+    masked = 1'b0;
+    if (flags != "-")
+      for (int i = 0; i < flags.len(); i++)
+        case (flags[i])
+          "m", "l": ;
+          "v": masked = 1'b1;
+          "2", "4", "8": group = int'(flags[i]) - int'("0");
+          default: fail($sformatf("bad flags \"%s\"", flags));
+        endcase
+    vector = masked || is_vector(inst.dest);
+    for (int k = 0; k < TraceSources; k++) if (is_vector(inst.src[k])) vector = 1'b1;
+    if (!vector) begin
+      if (group != 1) fail("group size without a vector operand");
+      return 1'b0;
+    end
+    if (!VectorBuild) fail("vector instruction in the scalar build");
+`ifdef GRT_VECTOR
+    if (group != 1 && inst.dest.valid && !is_vector(inst.dest)) fail("group size with a scalar destination");
+    inst.op_class = vector_class(fields[1], flags, inst);
+    for (int part = 0; part < group; part++) append(place_vector(inst, part, masked, group == 1 ? "" : $sformatf(" part %0d", part)));
+    vector_entries += group;
+`endif
+    return 1'b1;
+  endfunction
+
+  function bit is_vector(grt_sched_tb_operand_t operand);
+`ifdef GRT_VECTOR
+    return operand.valid && operand.domain == GRT_SCHED_VEC;
+`else
+    return 1'b0;
+`endif
+  endfunction
+
+`ifdef GRT_VECTOR
+  function bit starts(string text, string prefix);
+    return text.len() >= prefix.len() && text.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+  // Vector multiply, FP arithmetic, FMA and convert go to VFMA, FP moves and the rest to VALU
+  function grt_sched_class_e vector_class(string mnemonic, string flags, grt_sched_tb_inst inst);
+    bit memory;
+    memory = 1'b0;
+    for (int i = 0; i < flags.len(); i++) if (flags[i] == "l") memory = 1'b1;
+    if (memory) return inst.dest.valid ? GRT_CLASS_VLOAD : GRT_CLASS_VSTORE;
+    if (inst.dest.valid && !is_vector(inst.dest)) return GRT_CLASS_V2S;
+    if (starts(mnemonic, "vfmv") || starts(mnemonic, "vfmerge") || starts(mnemonic, "vfslide")) return GRT_CLASS_VALU;
+    if (starts(mnemonic, "vf") || starts(mnemonic, "vmf") || starts(mnemonic, "vmul") || starts(mnemonic, "vmacc") ||
+        starts(mnemonic, "vnmsac") || starts(mnemonic, "vmadd") || starts(mnemonic, "vnmsub") ||
+        starts(mnemonic, "vsmul") || starts(mnemonic, "vdiv") || starts(mnemonic, "vrem") || starts(mnemonic, "vwmul"))
+      return GRT_CLASS_VFMA;
+    return GRT_CLASS_VALU;
+  endfunction
+
+  // Register part of a vector group, with the mask left on v0
+  function grt_sched_tb_operand_t group_part(grt_sched_tb_operand_t operand, int part);
+    grt_sched_tb_operand_t result;
+    result = operand;
+    if (!is_vector(operand)) return result;
+    if (int'(operand.index) + part > 31) fail("vector group past v31");
+    result.index = 5'(int'(operand.index) + part);
+    return result;
+  endfunction
+
+  // Put one source into the first free position of a list, counting a source that finds none
+  function void place(grt_sched_tb_inst inst, grt_sched_tb_operand_t operand, int first, int last);
+    for (int k = first; k <= last; k++)
+      if (!inst.src[k].valid) begin
+        inst.src[k] = operand;
+        return;
+      end
+    dropped_sources++;
+  endfunction
+
+  function grt_sched_tb_inst place_vector(grt_sched_tb_inst line, int part, bit masked, string suffix);
+    grt_sched_tb_inst inst;
+    grt_sched_tb_operand_t source;
+    bit memory;
+    inst = new();
+    inst.name = {line.name, suffix};
+    inst.op_class = line.op_class;
+    inst.dest = group_part(line.dest, part);
+    inst.src = '{default: '0};
+    memory = line.op_class inside {GRT_CLASS_VLOAD, GRT_CLASS_VSTORE};
+    for (int k = 0; k < TraceSources; k++) begin
+      source = group_part(line.src[k], part);
+      if (!source.valid) continue;
+      if (memory) begin
+        if (is_vector(source)) place(inst, source, 2, 2);
+        else if (source.domain == GRT_SCHED_INT) place(inst, source, 0, 1);
+        else dropped_sources++;
+      end else begin
+        if (is_vector(source)) place(inst, source, 0, 2);
+        else if (line.op_class != GRT_CLASS_V2S) place(inst, source, 4, 4);
+        else dropped_sources++;
+      end
+    end
+    if (masked) inst.src[3] = operand(GRT_SCHED_VEC, 0);
+    return inst;
+  endfunction
+`endif
 endclass

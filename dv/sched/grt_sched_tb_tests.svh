@@ -123,9 +123,9 @@ class grt_sched_tb_test;
     end
     rate = sizes / total * real'(1000 - knobs.bubble_rate) / 1000.0 * real'(1000 - knobs.empty_group_rate) / 1000.0;
     grt_sched_tb_log::info($sformatf("dispatch at most %0.2f micro-ops per cycle from the group sizes", rate));
-    loads[0] = group_load("I0-I3", 8'b0000_1111, rate, share);
-    loads[1] = group_load("M0-M1", 8'b0011_0000, rate, share);
-    loads[2] = group_load("F0-F1", 8'b1100_0000, rate, share);
+    loads[0] = group_load("I0-I3", grt_queue_mask_t'(8'b0000_1111), rate, share);
+    loads[1] = group_load("M0-M1", grt_queue_mask_t'(8'b0011_0000), rate, share);
+    loads[2] = group_load("F0-F1", grt_queue_mask_t'(8'b1100_0000), rate, share);
 
     // Every set of ports carries at most one micro-op per port per cycle
     bound = rate;

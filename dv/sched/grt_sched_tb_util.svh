@@ -21,6 +21,8 @@ localparam int HistoryDepth = 1024;
 localparam int Never = 32'h3fff_ffff;
 localparam int ArchRegisters = 32;
 localparam int RobWindow = 256;
+localparam int TraceSources = 3;
+localparam int NumScalarPorts = 8;
 
 // Error and progress reports
 class grt_sched_tb_log;
@@ -95,7 +97,12 @@ class grt_sched_tb_random;
 endclass
 
 function automatic string grt_sched_tb_register(grt_sched_domain_e domain, int index);
-  return $sformatf("%s%0d", domain == GRT_SCHED_FP ? "f" : "x", index);
+  string prefix;
+  prefix = domain == GRT_SCHED_FP ? "f" : "x";
+`ifdef GRT_VECTOR
+  if (domain == GRT_SCHED_VEC) prefix = "v";
+`endif
+  return $sformatf("%s%0d", prefix, index);
 endfunction
 
 function automatic string grt_sched_tb_rob(grt_rob_t rob);
@@ -111,6 +118,56 @@ function automatic int grt_sched_tb_latency(grt_sched_class_e op_class);
   return int'(class_latency(op_class));
 endfunction
 
+// Vector build
+`ifdef GRT_VECTOR
+localparam bit VectorBuild = 1'b1;
+localparam int VectorLoadRecords = VecLoadRecords;
+`else
+localparam bit VectorBuild = 1'b0;
+localparam int VectorLoadRecords = 0;
+`endif
+
+// Classes that complete by a vector-load notice
+function automatic bit grt_sched_tb_vector_load(grt_sched_class_e op_class);
+`ifdef GRT_VECTOR
+  return op_class == GRT_CLASS_VLOAD;
+`else
+  return 1'b0;
+`endif
+endfunction
+
+// Classes that neither write back at a fixed latency nor reserve a slot
+function automatic bit grt_sched_tb_memory(grt_sched_class_e op_class);
+`ifdef GRT_VECTOR
+  return op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE, GRT_CLASS_VLOAD, GRT_CLASS_VSTORE};
+`else
+  return op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE};
+`endif
+endfunction
+
+function automatic bit grt_sched_tb_store(grt_sched_class_e op_class);
+`ifdef GRT_VECTOR
+  return op_class inside {GRT_CLASS_STORE, GRT_CLASS_VSTORE};
+`else
+  return op_class == GRT_CLASS_STORE;
+`endif
+endfunction
+
+// Result domain of a class: its destination's for loads and V2S, the integer domain when such a class has none
+function automatic int grt_sched_tb_result_domain(grt_sched_class_e op_class, grt_sched_dest_t dest);
+  if (ClassByDest[op_class]) return dest.valid ? int'(dest.domain) : int'(GRT_SCHED_INT);
+  return int'(ClassDomain[op_class]);
+endfunction
+
+// A V2S select needs its slot free on int WB0 and FP WB0, whatever its destination
+function automatic bit grt_sched_tb_both_wb0(grt_sched_class_e op_class);
+`ifdef GRT_VECTOR
+  return op_class == GRT_CLASS_V2S;
+`else
+  return 1'b0;
+`endif
+endfunction
+
 // Port values of one cycle
 class grt_sched_tb_ports;
   // Inputs
@@ -119,6 +176,7 @@ class grt_sched_tb_ports;
   grt_load_status_t [NumLoadPorts-1:0] status;
   grt_fill_t [FillPorts-1:0] fill;
   grt_rob_ref_t [NumDividers-1:0] notice;
+  grt_rob_ref_t vector_notice;
   grt_rob_ref_t redirect;
   grt_rob_ref_t flush;
 
@@ -136,6 +194,7 @@ class grt_sched_tb_ports;
     status = '0;
     fill = '0;
     notice = '0;
+    vector_notice = '0;
     redirect = '0;
     flush = '0;
   endfunction
@@ -154,6 +213,8 @@ class grt_sched_tb_ports;
     fill = bits[$bits(fill)-1:0];
     bits = rng.next();
     notice = bits[$bits(notice)-1:0];
+    bits = rng.next();
+    vector_notice = bits[$bits(grt_rob_ref_t)-1:0];
     bits = rng.next();
     redirect = bits[$bits(grt_rob_ref_t)-1:0];
     bits = rng.next();

@@ -185,10 +185,11 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 | Load-hit speculation with 12 shadow slots, miss, retry, fills shared by several loads, cancel and confirm masks | built |
 | Confirmed wakeups after a three-cycle delay line, six per domain | built |
 | Redirect by reorder-buffer age, flush at the excepting micro-op | built |
-| Vector build (queues VEC and VMEM) | not built |
+| Vector build (queues VEC and VMEM) | specified, with its testbench in `make test` (`schedv.*`, `schedv_replay.*`), RTL units not built |
 | Pairing test with the rename block | not built |
 
 `make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`).
+It also builds the testbench in the vector build and runs there every top-level test, the vector tests `random_vector`, `dir_vector_notice` and `random_vector_squash` (`schedv.*`) and the replay of the RV64GCV traces (`schedv_replay.*`).
 `make lint` and `make elab` include the scheduler as the build `sched`, and `make mutants` runs its own table.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 
@@ -247,7 +248,8 @@ The release has the following limits, each described under known issues:
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
 | Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
-| Scheduler vector build and pairing test not built | The scheduler has no vector build yet, and no test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator. |
+| Scheduler vector RTL and pairing test not built | The vector build of the scheduler is specified and its testbench runs, but the vector units are not in the RTL yet. The queues reject the vector sources and keep no vector domain, so `schedv.random_vector`, `schedv.dir_vector_notice`, `schedv.random_vector_squash` and every `schedv_replay.*` fail and are listed in `KNOWN_ISSUES`. Every scalar test passes in the vector build. No test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`, and the scheduler's testbench forms its ready bits from that output with its own tag allocator. |
+| Indexed vector stores have one vector source in VMEM | An indexed store (`vsoxei`, `vsuxei`) reads both its index and its data register group, but VMEM keeps one vector source (source 2, store data or index). The replay keeps the index and leaves the data out, 768 operands in `vgather`, so the scheduler would not wait for the stored data. An indexed load that keeps elements of its destination has the same limit. |
 | Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
