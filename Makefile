@@ -47,9 +47,6 @@ SCHEDV_TESTS := $(SCHED_TESTS) random_vector dir_vector_notice random_vector_squ
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=
-# The scheduler's vector units are not in the RTL yet, so the queues reject vector sources and drop the vector domain.
-KNOWN_ISSUES += schedv.random_vector schedv.dir_vector_notice schedv.random_vector_squash
-KNOWN_ISSUES += schedv_replay.vaxpy schedv_replay.vgather schedv_replay.vmask schedv_replay.vscalar schedv_replay.vflight
 
 export KNOWN_ISSUES
 

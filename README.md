@@ -201,6 +201,7 @@ It also builds the top-level testbench in the vector build and runs there every 
 | Cycles from a load's select to its dependent's select on a hit | 4 | 4 in every directed case; in a load-heavy random stream at least 4, exactly 4 for 2,698 of 3,574 dependents, mean 5.99 | `make test` (`sched.dir_load_hit`, `sched.perf_load`) |
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
 | Flip-flop bits and worst slack per stage at 320 MHz | about 14,400 bits, no negative slack | not measured: `make synth-sched` stopped at its time limit inside ABC on a loaded machine, and a second run was stopped unfinished | `make synth-sched` |
+| Top-level checks of the vector build | every one | 30 of 30 tests (the 27 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all 30, at most two waived with a reason | 28 of 30 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
 
 Both measurement tests count every idle issue slot (one port in one select cycle) by its cause in the testbench's model.
@@ -245,11 +246,11 @@ The release has the following limits, each described under known issues:
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The scalar netlist of `make synth` has 171,948 cells (20,241 µm²) after the area revision. [doc/area.rst](doc/area.rst) still gives the breakdown by unit and structure of release 1.0 and lists further savings, and `make area` has not been run on the revision. |
-| Scheduler vector build untimed and without a top-level test | The vector build of `grt_sched` adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops. This is an argument from the structure: `make synth-sched` synthesizes only the scalar build, so no slack of the vector build's arrival path or wakeup-select loop has been measured. Its V2S reservations and vector-load records are checked by the wakeup unit test `wakev.vector` and the bound checkers, and no top-level scheduler test runs on the vector build yet. |
+| Scheduler vector build untimed | The vector build of `grt_sched` adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops. This is an argument from the structure: `make synth-sched` synthesizes only the scalar build, so no slack of the vector build's arrival path or wakeup-select loop has been measured. Its V2S reservations and vector-load records are checked by the wakeup unit test `wakev.vector`, the bound checkers and the top-level testbench in the vector build (`schedv.*`, `schedv_replay.*`). |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
 | Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
-| Scheduler vector RTL and pairing test not built | The vector build of the scheduler is specified and its testbench runs, but the vector units are not in the RTL yet. The queues reject the vector sources and keep no vector domain, so `schedv.random_vector`, `schedv.dir_vector_notice`, `schedv.random_vector_squash` and every `schedv_replay.*` fail and are listed in `KNOWN_ISSUES`. Every scalar test passes in the vector build. No test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`, and the scheduler's testbench forms its ready bits from that output with its own tag allocator. |
+| Scheduler pairing test not built | No test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator, in both builds. |
 | Indexed vector stores have one vector source in VMEM | An indexed store (`vsoxei`, `vsuxei`) reads both its index and its data register group, but VMEM keeps one vector source (source 2, store data or index). The replay keeps the index and leaves the data out, 768 operands in `vgather`, so the scheduler would not wait for the stored data. An indexed load that keeps elements of its destination has the same limit. |
 | Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
