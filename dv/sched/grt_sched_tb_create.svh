@@ -11,6 +11,7 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
   grt_sched_tb_replay replay;
   grt_sched_tb_replay_perf replay_perf;
   grt_sched_tb_perf_issue perf_issue;
+  grt_sched_tb_perf_wide perf_wide;
   grt_sched_tb_perf_chain perf_chain;
   grt_sched_tb_perf_load perf_load;
   grt_sched_tb_dir_alu_chain dir_alu_chain;
@@ -30,6 +31,11 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
   grt_sched_tb_dir_arrival_cancel dir_arrival_cancel;
   grt_sched_tb_dir_reset_dispatch dir_reset_dispatch;
   grt_sched_tb_dir_queues_full dir_queues_full;
+`ifdef GRT_VECTOR
+  grt_sched_tb_random_vector random_vector;
+  grt_sched_tb_random_vector_squash random_vector_squash;
+  grt_sched_tb_dir_vector_notice dir_vector_notice;
+`endif
   case (name)
     "random_mix": begin random_mix = new(); return random_mix; end
     "random_knobs": begin random_knobs = new(); return random_knobs; end
@@ -41,6 +47,7 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
     "replay": begin replay = new(); return replay; end
     "replay_perf": begin replay_perf = new(); return replay_perf; end
     "perf_issue": begin perf_issue = new(); return perf_issue; end
+    "perf_wide": begin perf_wide = new(); return perf_wide; end
     "perf_chain": begin perf_chain = new(); return perf_chain; end
     "perf_load": begin perf_load = new(); return perf_load; end
     "dir_alu_chain": begin dir_alu_chain = new(); return dir_alu_chain; end
@@ -60,6 +67,11 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
     "dir_arrival_cancel": begin dir_arrival_cancel = new(); return dir_arrival_cancel; end
     "dir_reset_dispatch": begin dir_reset_dispatch = new(); return dir_reset_dispatch; end
     "dir_queues_full": begin dir_queues_full = new(); return dir_queues_full; end
+`ifdef GRT_VECTOR
+    "random_vector": begin random_vector = new(); return random_vector; end
+    "random_vector_squash": begin random_vector_squash = new(); return random_vector_squash; end
+    "dir_vector_notice": begin dir_vector_notice = new(); return dir_vector_notice; end
+`endif
     default: return null;
   endcase
 endfunction

@@ -19,6 +19,10 @@ class grt_sched_tb_knobs;
   int second_source_rate = 700;
   int third_source_rate = 500;
 
+  // Registers that random sources read and destinations write, the others never
+  int source_registers = ArchRegisters;
+  int dest_first = 0;
+
   // Dependency distance: a source reads the destination of an older micro-op this far back
   int dependent_rate = 600;
   int distance_min = 1;
@@ -44,6 +48,16 @@ class grt_sched_tb_knobs;
   int divide_min = 1;
   int divide_max = 24;
 
+  // Vector operands, and the vector load unit's cycles from select to notice
+  int accumulator_rate = 300;
+  int masked_rate = 200;
+  int vector_scalar_rate = 400;
+  int fp_scalar_rate = 300;
+  int stride_rate = 300;
+  int index_rate = 200;
+  int vector_load_min = 1;
+  int vector_load_max = 30;
+
   // Branch unit and reorder buffer
   int mispredict_rate = 30;
   int exception_rate = 3;
@@ -56,6 +70,9 @@ class grt_sched_tb_knobs;
 
   // Scheduler model checks of select order and idle ports
   bit check_order = 1'b1;
+
+  // Cause of every idle issue slot, counted by the measurement tests
+  bit count_idle;
 
   function void clear_mix();
     class_weight = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};

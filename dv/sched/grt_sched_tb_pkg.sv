@@ -11,10 +11,12 @@ package grt_sched_tb_pkg;
   `include "grt_sched_tb_program.svh"
   `include "grt_sched_tb_dispatch.svh"
   `include "grt_sched_tb_exec.svh"
+  `include "grt_sched_tb_idle.svh"
   `include "grt_sched_tb_model.svh"
   `include "grt_sched_tb_env.svh"
   `include "grt_sched_tb_tests.svh"
   `include "grt_sched_tb_directed.svh"
   `include "grt_sched_tb_cover.svh"
+  `include "grt_sched_tb_vector.svh"
   `include "grt_sched_tb_create.svh"
 endpackage

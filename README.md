@@ -204,27 +204,33 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 | Load-hit speculation with 12 shadow slots, miss, retry, fills shared by several loads, cancel and confirm masks | built |
 | Confirmed wakeups after a three-cycle delay line, six per domain | built |
 | Redirect by reorder-buffer age, flush at the excepting micro-op | built |
-| Vector build (queues VEC and VMEM, file list `rtl/sched/grt_sched_vector.f`) | built; checked by lint, elaboration and unit tests only (`iq.random_vec`, `iq.random_vmem`, `wakev.*`) |
+| Vector build (queues VEC and VMEM, file list `rtl/sched/grt_sched_vector.f`) | built; checked by lint, elaboration, unit tests (`iq.random_vec`, `iq.random_vmem`, `wakev.*`) and the top-level testbench in the vector build (`schedv.*`, `schedv_replay.*`) |
 | Pairing test with the rename block | not built |
 
 `make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`, and `wakev.*` in the vector build).
+It also builds the top-level testbench in the vector build and runs there every top-level test, the vector tests `random_vector`, `dir_vector_notice` and `random_vector_squash` (`schedv.*`) and the replay of the RV64GCV traces (`schedv_replay.*`).
 `make lint` and `make elab` include the scheduler as the builds `sched` and `sched_vector`, and `make mutants` runs its own table.
 `make coverage` merges the `sched.*`, `sched_replay.*`, `iq.*` and `wake.*` checks as the build `sched` and checks the figures of every scheduler unit and the cover points of its test plan, which are bound into `grt_sched` from `rtl/sched/checkers/grt_sched_cover.sv`.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Issues per cycle on a saturating stream of independent micro-ops over the eight ports, six dispatched per cycle | none | 4.78 | `make test` (`sched.perf_issue`) |
+| Micro-ops issued per cycle from the first issue to the last, full groups of six independent micro-ops (ALU 42%, branch 8%, load 18%, store 7%, FMA 25%), which load the integer, memory and FP port groups to three quarters each | at least 5.7 | 5.96 | `make test` (`sched.perf_wide`) |
+| Issues per cycle on a random stream whose sources read random registers, in groups of one to six micro-ops (4.86 on average) | none, the mix allows 4.86 | 4.78 | `make test` (`sched.perf_issue`) |
 | Single-cycle dependents selected in the cycle after their producer | every link of a chain | every link of a 64-long chain; 0.768 of the links in a mixed stream of interleaved chains, where the others lose the select to an older eligible micro-op of their queue | `make test` (`sched.dir_alu_chain`, `sched.perf_chain`) |
 | Cycles from a load's select to its dependent's select on a hit | 4 | 4 in every directed case; in a load-heavy random stream at least 4, exactly 4 for 2,698 of 3,574 dependents, mean 5.99 | `make test` (`sched.dir_load_hit`, `sched.perf_load`) |
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
 | Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,717 in the hierarchical netlist, with 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
+| Top-level checks of the vector build | every one | 30 of 30 tests (the 27 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all 30, at most two waived with a reason | 28 of 30 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
 | Line points of the scheduler's RTL covered by its top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit | 100% (194/194), 100% in each of `grt_iq`, `grt_iq_age`, `grt_sched_dispatch`, `grt_sched_load` and `grt_sched_wake` (`grt_sched` has no point of its own), and the same from the top-level tests and replays alone | `make coverage` (`coverage.sched`) |
 | Branch points of the scheduler's RTL covered, same tests | at least 90% in total and per unit | 100% (138/138), every unit 100%, and the same from the top-level tests and replays alone | `make coverage` (`coverage.sched`) |
 | Cover points of the scheduler's test plan hit | every one, at the top level | 24 of 24 | `make coverage` (`coverage.sched`) |
+
+Both measurement tests count every idle issue slot (one port in one select cycle) by its cause in the testbench's model.
+In `sched.perf_wide` all 4,112 idle slots of 16,160 found no waiting entry in their queue, and dispatch ready was low in 11 cycles of the run. In `sched.perf_issue` 3,512 of the 5,429 idle slots had no entry, 1,468 had entries whose sources were not ready, and 449 were held by a reserved writeback slot (int WB2 on I2, int WB3 on I3 and FP WB1 on F1), with no slot lost to a cancel or a busy divider.
 
 ## Area revision
 
@@ -269,11 +275,12 @@ The release has the following limits, each described under known issues:
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake of the vector build has 460.8 ps of setup slack before placement, against 584.4 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
-| Scheduler vector build untimed and without a top-level test | The vector build of `grt_sched` adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops. This is an argument from the structure: `make synth-sched` synthesizes only the scalar build, so no slack of the vector build's arrival path or wakeup-select loop has been measured. Its V2S reservations and vector-load records are checked by the wakeup unit test `wakev.vector` and the bound checkers, and no top-level scheduler test runs on the vector build yet. |
+| Scheduler vector build untimed | The vector build of `grt_sched` adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops. This is an argument from the structure: `make synth-sched` synthesizes only the scalar build, so no slack of the vector build's arrival path or wakeup-select loop has been measured. Its V2S reservations and vector-load records are checked by the wakeup unit test `wakev.vector`, the bound checkers and the top-level testbench in the vector build (`schedv.*`, `schedv_replay.*`). |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
-| Scheduler vector build and pairing test not built | The scheduler has no vector build yet, and no test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator. |
+| Scheduler pairing test not built | No test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator, in both builds. |
+| Indexed vector stores have one vector source in VMEM | An indexed store (`vsoxei`, `vsuxei`) reads both its index and its data register group, but VMEM keeps one vector source (source 2, store data or index). The replay keeps the index and leaves the data out, 768 operands in `vgather`, so the scheduler would not wait for the stored data. An indexed load that keeps elements of its destination has the same limit. |
 | Scheduler outside formal | `make formal` covers the rename block only, and the scheduler joins it once its vector build is in. `make coverage` measures the scheduler's scalar build (`coverage.sched`): its top-level tests and replays reach all 194 line points and 138 branch points of its RTL, and all 24 cover points of its test plan. |
 | Package functions outside the coverage figures | Verilator 5.052 puts no line or branch point into a package function, so the snoop, mask and squash rules of `grt_sched_pkg` and the functions of `grt_pkg` are not counted. They run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
