@@ -453,6 +453,12 @@ endclass
 class grt_sched_tb_dir_five_loads extends grt_sched_tb_directed;
   grt_sched_tb_inst loads[$];
 
+  // Present full groups, so that each round's five loads share one group whatever the ready timing
+  virtual function void configure();
+    super.configure();
+    knobs.group_size_weight = '{0, 0, 0, 0, 0, 0, 1};
+  endfunction
+
   virtual function void add_program();
     for (int round = 0; round < 6; round++) begin
       for (int i = 0; i < 5; i++) begin
