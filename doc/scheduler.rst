@@ -721,12 +721,14 @@ Each queue keeps only the sources its classes use, and dispatch must leave every
      - integer or FP scalar (rs1 or fs1)
    * - VMEM
      - integer (base)
-     - integer (stride)
-     - vector (store data or index)
+     - integer stride or vector index
+     - vector (store data)
      - vector (v0, the mask)
      - invalid
 
-The domain of a source follows from its position, except for source 4 of a VEC micro-op, which is integer or FP as presented.
+The domain of a source follows from its position, except for source 4 of a VEC micro-op, which is integer or FP as presented, and source 1 of a VMEM micro-op, which is the integer stride of a strided access or the vector index of an indexed access.
+An indexed store reads its index in source 1 and its data in source 2, so it waits for both.
+A VMEM entry keeps one domain bit for source 1, because no access has both a stride and an index.
 A V2S micro-op must leave source 4 invalid, because the queue keeps one domain bit per entry, which holds the destination's domain for V2S and the scalar source's domain for the other VEC classes.
 On the issue output, every valid source carries its domain, and the destination of a V2S micro-op carries its own domain.
 

@@ -38,7 +38,7 @@ module grt_iq
   localparam bit IsVec = 1'b0;
   localparam bit IsVecMem = 1'b0;
 `endif
-  localparam bit HasDomainBit = IsMem || IsVec;
+  localparam bit HasDomainBit = IsMem || IsVec || IsVecMem;
   localparam int unsigned EntrySources = IsVec ? 5 : IsVecMem ? 4 : IsFp ? 3 : 2;
   localparam int unsigned NumEntries = QueueEntries;
 
@@ -121,12 +121,13 @@ module grt_iq
   endfunction
 
   // Source domains by queue kind
-  // The memory data source and the vector scalar source take the entry's domain bit.
-  function automatic grt_sched_domain_e source_domain(int unsigned source, logic data_fp);
-    if ((IsVec && source < 4) || (IsVecMem && source >= 2)) begin
+  // The memory data source, the vector scalar source and the vector memory stride or index take
+  // the entry's domain bit.
+  function automatic grt_sched_domain_e source_domain(int unsigned source, logic domain_bit);
+    if ((IsVec && source < 4) || (IsVecMem && (source >= 2 || (source == 1 && domain_bit)))) begin
       return GRT_SCHED_VEC;
     end
-    return (IsFp || (IsMem && source == 1 && data_fp) || (IsVec && data_fp)) ? GRT_SCHED_FP :
+    return (IsFp || (IsMem && source == 1 && domain_bit) || (IsVec && domain_bit)) ? GRT_SCHED_FP :
         GRT_SCHED_INT;
   endfunction
 `else
@@ -136,8 +137,8 @@ module grt_iq
   endfunction
 
   // Source domains by queue kind, the memory data source taking the entry's data domain
-  function automatic grt_sched_domain_e source_domain(int unsigned source, logic data_fp);
-    return (IsFp || (IsMem && source == 1 && data_fp)) ? GRT_SCHED_FP : GRT_SCHED_INT;
+  function automatic grt_sched_domain_e source_domain(int unsigned source, logic domain_bit);
+    return (IsFp || (IsMem && source == 1 && domain_bit)) ? GRT_SCHED_FP : GRT_SCHED_INT;
   endfunction
 `endif
 
@@ -176,7 +177,7 @@ module grt_iq
   // it waits for its fill.
   fixed_t           [    NumEntries-1:0]                 entry_fixed_q;
   source_group_t    [    NumEntries-1:0]                 entry_source_q;
-  logic             [    NumEntries-1:0]                 entry_data_fp_q;
+  logic             [    NumEntries-1:0]                 entry_domain_bit_q;
   grt_shadow_slot_t [    NumEntries-1:0]                 entry_track_q;
 
   // Age order
@@ -194,7 +195,7 @@ module grt_iq
   logic             [   QueueWrites-1:0]                 write_accept_qw;
   fixed_t           [   QueueWrites-1:0]                 write_fixed_qw;
   source_group_t    [   QueueWrites-1:0]                 write_source_qw;
-  logic             [   QueueWrites-1:0]                 write_data_fp_qw;
+  logic             [   QueueWrites-1:0]                 write_domain_bit_qw;
   logic             [    NumEntries-1:0]                 entry_free_qw;
   logic             [    NumEntries-1:0]                 entry_first_free_qw;
   logic             [    NumEntries-1:0]                 entry_last_free_qw;
@@ -220,13 +221,16 @@ module grt_iq
       write_fixed_qw[k].code = class_encode(entry.op_class);
       write_fixed_qw[k].dest_valid = entry.dest.valid;
       write_fixed_qw[k].dest_tag = entry.dest.tag;
-      write_data_fp_qw[k] = entry.dest.valid ? (entry.dest.domain == GRT_SCHED_FP) :
+      write_domain_bit_qw[k] = entry.dest.valid ? (entry.dest.domain == GRT_SCHED_FP) :
           (entry.src[1].domain == GRT_SCHED_FP);
 `ifdef GRT_VECTOR
       if (IsVec) begin
-        write_data_fp_qw[k] = (entry.op_class == GRT_CLASS_V2S) ?
+        write_domain_bit_qw[k] = (entry.op_class == GRT_CLASS_V2S) ?
             (entry.dest.valid && entry.dest.domain == GRT_SCHED_FP) :
             (entry.src[4].domain == GRT_SCHED_FP);
+      end
+      if (IsVecMem) begin
+        write_domain_bit_qw[k] = entry.src[1].valid && entry.src[1].domain == GRT_SCHED_VEC;
       end
 `endif
       for (int unsigned s = 0; s < EntrySources; s++) begin
@@ -311,7 +315,7 @@ module grt_iq
   logic                               select_valid_sl;
   fixed_t                             select_fixed_sl;
   source_group_t                      select_source_sl;
-  logic                               select_data_fp_sl;
+  logic                               select_domain_bit_sl;
   grt_spec_t                          select_spec_sl;
   grt_sched_class_e                   select_class_sl;
   grt_sched_domain_e                  select_bit_domain_sl;
@@ -337,12 +341,12 @@ module grt_iq
   always_comb begin
     select_fixed_sl   = '0;
     select_source_sl  = '0;
-    select_data_fp_sl = 1'b0;
+    select_domain_bit_sl = 1'b0;
     select_spec_sl    = '0;
     for (int unsigned i = 0; i < NumEntries; i++) begin
       select_fixed_sl |= {$bits(fixed_t) {entry_grant_sl[i]}} & entry_fixed_q[i];
       select_source_sl |= {$bits(source_group_t) {entry_grant_sl[i]}} & entry_source_q[i];
-      select_data_fp_sl |= entry_grant_sl[i] && entry_data_fp_q[i];
+      select_domain_bit_sl |= entry_grant_sl[i] && entry_domain_bit_q[i];
       select_spec_sl |= {SpecBits{entry_grant_sl[i]}} & entry_spec[i];
     end
     select_spec_sl &= ~load_iq_confirm_cm;
@@ -350,7 +354,7 @@ module grt_iq
 
   assign select_valid_sl = |entry_request_sl;
   assign select_class_sl = grt_sched_class_e'(PortClassList[select_fixed_sl.code]);
-  assign select_bit_domain_sl = select_data_fp_sl ? GRT_SCHED_FP : GRT_SCHED_INT;
+  assign select_bit_domain_sl = select_domain_bit_sl ? GRT_SCHED_FP : GRT_SCHED_INT;
   assign select_class_domain_sl = class_dest_domain(select_class_sl);
   assign select_by_bit_sl = IsMem || (IsVec && class_by_dest(select_class_sl));
   assign select_dest_domain_sl = select_by_bit_sl ? select_bit_domain_sl : select_class_domain_sl;
@@ -385,7 +389,7 @@ module grt_iq
     issue_payload_d.dest.tag    = select_fixed_sl.dest_tag;
     for (int unsigned s = 0; s < EntrySources; s++) begin
       issue_payload_d.src[s].valid  = select_source_sl[s].valid;
-      issue_payload_d.src[s].domain = source_domain(s, select_data_fp_sl);
+      issue_payload_d.src[s].domain = source_domain(s, select_domain_bit_sl);
       issue_payload_d.src[s].tag    = select_source_sl[s].tag;
     end
     issue_payload_d.spec = select_spec_sl;
@@ -492,7 +496,7 @@ module grt_iq
         grt_sched_domain_e domain;
         grt_entry_src_t    held;
         grt_entry_src_t    woken;
-        domain = source_domain(s, entry_data_fp_q[i]);
+        domain = source_domain(s, entry_domain_bit_q[i]);
         held.valid = entry_source_q[i][s].valid;
         held.domain = domain;
         held.tag = entry_source_q[i][s].tag;
@@ -582,17 +586,17 @@ module grt_iq
     always_ff @(posedge clk_i) begin
       for (int unsigned i = 0; i < NumEntries; i++) begin
         if (entry_write_first_qw[i]) begin
-          entry_data_fp_q[i] <= write_data_fp_qw[0];
+          entry_domain_bit_q[i] <= write_domain_bit_qw[0];
         end else if (entry_write_second_qw[i]) begin
-          entry_data_fp_q[i] <= write_data_fp_qw[1];
+          entry_domain_bit_q[i] <= write_domain_bit_qw[1];
         end
       end
     end
   end else begin : g_no_domain_bit
     logic unused_domain_bit;
 
-    assign entry_data_fp_q   = '0;
-    assign unused_domain_bit = ^write_data_fp_qw;
+    assign entry_domain_bit_q = '0;
+    assign unused_domain_bit  = ^write_domain_bit_qw;
   end
 
   // ---------------------------------------------------------------------------

@@ -219,6 +219,7 @@ module grt_iq_checker
 `ifdef GRT_VECTOR
       localparam bit VectorSource = (IsVec && s < 4) || (IsVecMem && s >= 2);
       localparam bit ScalarSource = IsVec && s == 4;
+      localparam bit StrideSource = IsVecMem && s == 1;
 `else
       localparam bit VectorSource = 1'b0;
       localparam bit ScalarSource = 1'b0;
@@ -234,6 +235,14 @@ module grt_iq_checker
             dispatch_iq_write_qw[k].valid && entry.src[s].valid |->
             entry.src[s].domain inside {GRT_SCHED_INT, GRT_SCHED_FP})
         else $error("write port %0d: scalar source %0d is neither integer nor FP", k, s);
+`ifdef GRT_VECTOR
+      end else if (StrideSource) begin : g_stride
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            dispatch_iq_write_qw[k].valid && entry.src[s].valid |->
+            entry.src[s].domain inside {GRT_SCHED_INT, GRT_SCHED_VEC})
+        else
+          $error("write port %0d: stride or index source %0d is neither integer nor vector", k, s);
+`endif
       end else if (IsFp) begin : g_fp
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             dispatch_iq_write_qw[k].valid && entry.src[s].valid |-> entry.src[s].domain == GRT_SCHED_FP)
