@@ -38,7 +38,7 @@ class grt_sched_tb_inst;
   int present_offset;
   bit group_start;
 
-  function grt_sched_tb_value_t compute(grt_sched_tb_value_t values[NumSources]);
+  virtual function grt_sched_tb_value_t compute(grt_sched_tb_value_t values[NumSources]);
     grt_sched_tb_value_t result;
     bit [63:0] hash;
     result = '0;
