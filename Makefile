@@ -93,6 +93,10 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 # Scheduler replay of every integer and FP program, and its throughput on each
 SCHED_REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(case) sched_replay_perf.$(case))
 
+# Pairing of the rename block with the scheduler: a random stream and every integer and FP program
+PAIR_TESTS := random
+PAIR_CHECKS = $(PAIR_TESTS:%=pair.%) $(foreach case,$(CASES_INT) $(CASES_FP),pair.$(case))
+
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
@@ -101,7 +105,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: area area-run area-report
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-iq build-formal_sim
-.PHONY: build-sched_tb synth-run synth-sched sta sta-check sta-run
+.PHONY: build-sched_tb build-pair_tb synth-run synth-sched sta sta-check sta-run
 
 all: ci
 
@@ -196,6 +200,9 @@ build-formal_sim:
 build-sched_tb:
 	@$(call build,sched_tb,grt_sched_tb,$(sched_checkers_FILES) -f dv/sched/tb.f)
 
+build-pair_tb:
+	@$(call build,pair_tb,grt_pair_tb,$(checkers_FILES) $(sched_checkers_FILES) -f dv/pair/pair.f)
+
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
   $(CHECK) test $(1) --expect '^PASS $(3) seed $(or $(SEED),[0-9]+)( |$$)' --timeout $(TEST_TIMEOUT) -- \
@@ -205,7 +212,7 @@ run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
 test:
 	@rm -rf build/results/test
 	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%) \
-	  $(SCHED_REPLAY_CHECKS:%=test-%)
+	  $(SCHED_REPLAY_CHECKS:%=test-%) $(PAIR_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
 test-mvelim.%: build-mvelim
@@ -261,6 +268,12 @@ test-sched_replay.%: build-sched_tb case-trace.%
 test-sched_replay_perf.%: build-sched_tb case-trace.%
 	@$(call run_test,sched_replay_perf.$*,build/sched_tb/grt_sched_tb,replay_perf) +trace_file=build/cases/$*.trace
 	@grep -h '^\[[0-9]*\] throughput' build/logs/sched_replay_perf.$*.log | sed 's/^/       /' || true
+
+test-pair.random: build-pair_tb
+	@$(call run_test,pair.random,build/pair_tb/grt_pair_tb,random)
+
+test-pair.%: build-pair_tb case-trace.%
+	@$(call run_test,pair.$*,build/pair_tb/grt_pair_tb,replay) +trace_file=build/cases/$*.trace
 
 test-formal_sim.%: build-formal_sim
 	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
@@ -545,7 +558,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/pair_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and

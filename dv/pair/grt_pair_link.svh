@@ -1,0 +1,382 @@
+// Dispatch stage between the blocks, and the records that tie their testbenches together
+
+typedef class grt_pair_link;
+
+// Scheduler test that hands every completion on to the rename side
+class grt_pair_sched_test extends grt_sched_tb_test;
+  grt_pair_link link;
+
+  virtual function void on_complete(grt_sched_tb_env env, grt_sched_tb_instance run);
+    super.on_complete(env, run);
+    link.complete(run);
+  endfunction
+endclass
+
+class grt_pair_link;
+  grt_pair_env env;
+  grt_sched_tb_env sched;
+  grt_pair_test test;
+  grt_tb_random rng;
+
+  // Scheduler record of every renamed micro-op by uid, and the rename record by scheduler number
+  grt_sched_tb_uop partner[int];
+  grt_tb_uop origin[longint];
+  bit poisoned[int];
+  grt_rob_t rob_next;
+
+  // Completed micro-ops waiting for their branch resolution, and eliminated moves waiting for their tag
+  grt_tb_uop finishing[$];
+  grt_tb_uop moves[$];
+
+  // Correct resolutions not yet sent, and those sent in this cycle
+  grt_tb_uop resolve_queue[$];
+  grt_tb_uop resolutions[$];
+
+  // Statistics
+  int sent;
+  int skipped;
+  int empty_groups;
+  int wakeups;
+  int class_count[NumClasses];
+
+  function new(grt_pair_env env, grt_sched_tb_env sched, grt_pair_test test);
+    this.env = env;
+    this.sched = sched;
+    this.test = test;
+    rng = new(64'(env.knobs.seed) * 64'd71 + 64'd13);
+    restart();
+  endfunction
+
+  // Give the scheduler's register file the reset tags and values of the rename block
+  function void restart();
+    partner.delete();
+    origin.delete();
+    poisoned.delete();
+    finishing.delete();
+    moves.delete();
+    resolve_queue.delete();
+    resolutions.delete();
+    rob_next = '0;
+    for (int r = 1; r < ArchRegisters; r++) sched.dispatch.phys[0][r - 1] = '{poison: 1'b0, data: 64'(env.stream.initial_value[0][r])};
+    for (int r = 0; r < ArchRegisters; r++) sched.dispatch.phys[1][r] = '{poison: 1'b0, data: 64'(env.stream.initial_value[1][r])};
+  endfunction
+
+  // Pick the class from the mnemonic as the scheduler's trace reader does, and run some random integer operations
+  // on the multiplier and divider
+  function grt_sched_class_e op_class(grt_tb_uop uop, grt_pair_inst inst);
+    grt_decode_uop_t decode;
+    grt_sched_class_e result;
+    string mnemonic;
+    decode = uop.inst.decode;
+    mnemonic = uop.inst.name;
+    for (int i = 0; i < mnemonic.len(); i++)
+      if (mnemonic[i] == " ") begin
+        mnemonic = mnemonic.substr(0, i - 1);
+        break;
+      end
+    result = sched.stream.trace_class(mnemonic, decode.branch == GRT_BRANCH_NONE ? "-" : "b", decode.memory ? "l" : "-",
+                                      inst);
+    // An FP compare or move into x0 has no destination left, and still runs on the FP-to-integer path
+    if (result == GRT_CLASS_ALU && inst.src[0].valid && inst.src[0].domain == GRT_SCHED_FP) result = GRT_CLASS_F2I;
+    if (!uop.inst.logged && result == GRT_CLASS_ALU && inst.dest.valid) begin
+      if (rng.chance(test.div_rate)) result = GRT_CLASS_DIV;
+      else if (rng.chance(test.mul_rate)) result = GRT_CLASS_MUL;
+    end
+    return result;
+  endfunction
+
+  // Place the sources where the class table puts them: the address of a memory access first, then the rest in
+  // decode order. A source past the class's count must repeat a placed register, so that its tag is covered.
+  function void arrange(grt_tb_uop uop, grt_pair_inst inst, ref int order[grt_sched_pkg::NumSources]);
+    grt_decode_uop_t decode;
+    int sources[$];
+    int first;
+    int limit;
+    int k;
+    decode = uop.inst.decode;
+    foreach (order[j]) order[j] = -1;
+    foreach (inst.place[i]) inst.place[i] = -1;
+    first = -1;
+    if (inst.op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE})
+      for (k = 0; k < grt_pkg::NumSources; k++)
+        if (first < 0 && grt_tb_renamed(decode.src[k]) && decode.src[k].domain == GRT_DOMAIN_INT) first = k;
+    if (first >= 0) sources.push_back(first);
+    for (k = 0; k < grt_pkg::NumSources; k++) if (k != first && grt_tb_renamed(decode.src[k])) sources.push_back(k);
+    case (inst.op_class)
+      GRT_CLASS_LOAD, GRT_CLASS_I2F: limit = 1;
+      GRT_CLASS_FMA: limit = 3;
+      default: limit = 2;
+    endcase
+    foreach (sources[i]) begin
+      k = sources[i];
+      if (i < limit) begin
+        order[i] = k;
+        inst.place[k] = i;
+        continue;
+      end
+      for (int j = 0; j < limit; j++)
+        if (decode.src[order[j]].domain == decode.src[k].domain && decode.src[order[j]].index == decode.src[k].index)
+          inst.place[k] = j;
+      if (inst.place[k] < 0)
+        grt_tb_log::error($sformatf("%s has more sources than class %s takes", uop.describe(), inst.op_class.name()));
+    end
+  endfunction
+
+  // Convert one renamed slot, keeping a record of an eliminated move without sending it
+  function bit build(grt_tb_uop uop, grt_rename_uop_t renamed, int cycle);
+    grt_pair_inst inst;
+    grt_sched_tb_uop op;
+    grt_sched_uop_t port;
+    int order[grt_sched_pkg::NumSources];
+    grt_sched_tb_uop same_index[$];
+    int index;
+    int k;
+    int d;
+
+    // Instruction, class and source places
+    inst = new();
+    inst.rename_inst = uop.inst;
+    inst.pos = uop.uid;
+    inst.name = uop.describe();
+    inst.dest = grt_pair_operand(uop.inst.decode.dest);
+    for (int j = 0; j < grt_sched_pkg::NumSources; j++)
+      inst.src[j] = j < grt_pkg::NumSources ? grt_pair_operand(uop.inst.decode.src[j]) : '0;
+    inst.op_class = op_class(uop, inst);
+    arrange(uop, inst, order);
+    for (int j = 0; j < grt_sched_pkg::NumSources; j++)
+      inst.src[j] = order[j] < 0 ? '0 : grt_pair_operand(uop.inst.decode.src[order[j]]);
+    inst.expected.data = 64'(uop.inst.result);
+
+    // Reorder-buffer index in rename order, eliminated moves included
+    op = new();
+    op.inst = inst;
+    op.number = sched.dispatch.number++;
+    op.present_cycle = cycle;
+    op.check_from = cycle + 2;
+    op.slot = uop.slot;
+    op.rob = rob_next;
+    rob_next = grt_sched_tb_rob_next(rob_next);
+    op.mispredict = uop.mispredict;
+
+    // Sources with the rename block's tags and ready bits
+    for (int j = 0; j < grt_sched_pkg::NumSources; j++) begin
+      op.src[j] = '0;
+      op.producer[j] = null;
+      k = order[j];
+      if (k < 0) continue;
+      d = int'(grt_pair_domain(renamed.src[k].domain));
+      op.src[j].valid = 1'b1;
+      op.src[j].domain = grt_sched_domain_e'(d);
+      op.src[j].tag = renamed.src[k].tag;
+      op.src[j].ready = renamed.src[k].ready;
+      op.producer[j] = sched.dispatch.owner[d][renamed.src[k].tag];
+    end
+
+    // Destination, which an eliminated move shares with its source
+    op.dest = '0;
+    if (renamed.dest.valid && !renamed.eliminated) begin
+      d = int'(grt_pair_domain(renamed.dest.domain));
+      op.dest.valid = 1'b1;
+      op.dest.domain = grt_sched_domain_e'(d);
+      op.dest.tag = renamed.dest.tag;
+      op.prev_tag = renamed.dest.old_tag;
+      sched.dispatch.owner[d][renamed.dest.tag] = op;
+      sched.dispatch.ready[d][renamed.dest.tag] = 1'b0;
+    end
+    partner[uop.uid] = op;
+    origin[op.number] = uop;
+    if (renamed.eliminated) begin
+      skipped++;
+      return 1'b0;
+    end
+
+    // Send it
+    port = '0;
+    port.valid = 1'b1;
+    port.rob = op.rob;
+    port.op_class = inst.op_class;
+    port.dest = op.dest;
+    for (int j = 0; j < grt_sched_pkg::NumSources; j++) port.src[j] = op.src[j];
+    sched.ports.dispatch_uop[uop.slot] = port;
+    sched.dispatch.rob.push_back(op);
+    index = int'(op.rob);
+    same_index.delete();
+    if (sched.dispatch.by_rob.exists(index)) same_index = sched.dispatch.by_rob[index];
+    same_index.push_back(op);
+    if (same_index.size() > 4) void'(same_index.pop_front());
+    sched.dispatch.by_rob[index] = same_index;
+    sched.dispatch.presented++;
+    sched.model.on_present(op);
+    class_count[inst.op_class]++;
+    sent++;
+    grt_sched_tb_log::trace($sformatf("dispatch slot %0d rob %s class %s", uop.slot, grt_sched_tb_rob(op.rob),
+                                      inst.op_class.name()));
+    return 1'b1;
+  endfunction
+
+  // Pass the presented group to the scheduler in its own cycle
+  function void present(int cycle);
+    bit any;
+    sched.ports.dispatch_valid = env.ports.dispatch_valid;
+    sched.ports.dispatch_uop = '0;
+    if (!env.ports.dispatch_valid) return;
+    any = 1'b0;
+    foreach (env.dispatch.stage3[i])
+      if (build(env.dispatch.stage3[i], env.ports.dispatch_uop[env.dispatch.stage3[i].slot], cycle)) any = 1'b1;
+    if (!any) empty_groups++;
+  endfunction
+
+  // Drive the scheduler's neighbours, then the redirect, resolutions and flush of both blocks
+  function void drive(int cycle);
+    grt_tb_uop uop;
+    grt_sched_tb_uop op;
+    present(cycle);
+    sched.exec.drive(cycle);
+
+    // Redirect on the oldest mispredicted branch that has completed
+    env.exec.redirect_branch = null;
+    if (sched.exec.redirect_now != null) begin
+      uop = origin[sched.exec.redirect_now.number];
+      env.exec.redirect_branch = uop;
+      env.ports.redirect.valid = 1'b1;
+      env.ports.redirect.checkpoint_valid = uop.renamed.checkpoint_valid;
+      env.ports.redirect.checkpoint = uop.renamed.checkpoint_valid ? uop.renamed.checkpoint :
+                                      grt_checkpoint_t'(rng.next());
+    end
+
+    // Correct resolutions, up to the port count
+    resolutions.delete();
+    while (resolve_queue.size() != 0 && resolutions.size() < ResolveWidth) begin
+      uop = resolve_queue.pop_front();
+      if (uop.squashed || uop.resolved) continue;
+      env.ports.resolve[resolutions.size()].valid = 1'b1;
+      env.ports.resolve[resolutions.size()].checkpoint = uop.renamed.checkpoint;
+      resolutions.push_back(uop);
+    end
+
+    // Exception flush of the oldest micro-op that does not retire
+    if (env.ports.flush) begin
+      uop = env.dispatch.rob[env.dispatch.retiring.size()];
+      op = partner[uop.uid];
+      sched.exec.flush_now = op;
+      sched.ports.flush.valid = 1'b1;
+      sched.ports.flush.rob = op.rob;
+      sched.exec.flushes++;
+      grt_sched_tb_log::trace($sformatf("flush on %s", op.describe()));
+    end
+  endfunction
+
+  // Hold each presented eliminated move until its tag is woken, because it retires with the tag's value
+  function void presented();
+    foreach (env.dispatch.stage3[i])
+      if (env.dispatch.stage3[i].renamed.eliminated) begin
+        env.dispatch.stage3[i].completed = 1'b0;
+        moves.push_back(env.dispatch.stage3[i]);
+      end
+    env.exec.waiting.delete();
+  endfunction
+
+  // Issues, masks, squash, confirmed wakeups and completions of the scheduler's cycle
+  function void schedule(int cycle);
+    for (int p = 0; p < NumPorts; p++)
+      if (sched.ports.issue[p].valid) sched.exec.take_issue(p, sched.ports.issue[p], cycle);
+    sched.model.close_cycle(cycle - 1);
+    sched.exec.apply_masks(cycle);
+    if (sched.exec.redirect_now != null || sched.exec.flush_now != null) begin
+      sched.dispatch.squash(sched.exec.redirect_now, sched.exec.flush_now, cycle);
+      sched.exec.squash(cycle);
+    end
+    sched.model.check_wakeups(cycle);
+    wake(cycle);
+    sched.exec.complete(cycle);
+  endfunction
+
+  // Write the confirmed wakeups into the rename side's register file, as the rename block sees them
+  function void wake(int cycle);
+    grt_sched_wakeup_t wakeup;
+    for (int d = 0; d < grt_sched_pkg::NumDomains; d++)
+      for (int w = 0; w < WbPorts; w++) begin
+        wakeup = sched.ports.wakeup[d][w];
+        if (!wakeup.valid) continue;
+        env.exec.value[d][wakeup.tag] = grt_tb_value_t'(sched.dispatch.phys[d][wakeup.tag].data);
+        env.exec.written[d][wakeup.tag] = 1'b1;
+        env.exec.wake_cycle[d][wakeup.tag] = cycle;
+        wakeups++;
+      end
+  endfunction
+
+  // Take a completion from the scheduler side
+  function void complete(grt_sched_tb_instance run);
+    grt_tb_uop uop;
+    if (!origin.exists(run.uop.number))
+      grt_tb_log::error($sformatf("testbench: completion of %s, which rename never presented", run.uop.describe()));
+    uop = origin[run.uop.number];
+    uop.result = grt_tb_value_t'(run.value.data);
+    if (run.value.poison) poisoned[uop.uid] = 1'b1;
+    finishing.push_back(uop);
+    if (grt_tb_needs_checkpoint(uop.inst.decode) && uop.renamed.checkpoint_valid && !uop.mispredict)
+      resolve_queue.push_back(uop);
+  endfunction
+
+  // Apply the resolutions sent in this cycle
+  function void resolve();
+    foreach (resolutions[i]) begin
+      resolutions[i].resolved = 1'b1;
+      env.model.release_checkpoint(resolutions[i].renamed.checkpoint);
+    end
+  endfunction
+
+  // Retire the scheduler records of this cycle's retirements, in the same order
+  function void retire(int cycle);
+    grt_tb_uop uop;
+    grt_sched_tb_uop op;
+    foreach (env.dispatch.retiring[i]) begin
+      uop = env.dispatch.retiring[i];
+      op = partner[uop.uid];
+      if (poisoned.exists(uop.uid))
+        grt_tb_log::error($sformatf("%s retires a value computed from a source that did not exist yet", uop.describe()));
+      if (!uop.renamed.eliminated) begin
+        if (sched.dispatch.rob.size() == 0 || sched.dispatch.rob[0] != op)
+          grt_tb_log::error($sformatf("testbench: %s is not the oldest micro-op in the scheduler", uop.describe()));
+        if (cycle < op.writeback_cycle)
+          grt_tb_log::error($sformatf("testbench: %s retires before its writeback slot", uop.describe()));
+        void'(sched.dispatch.rob.pop_front());
+        op.retired = 1'b1;
+        sched.dispatch.retired++;
+        sched.dispatch.last_retire_cycle = cycle;
+      end
+      partner.delete(uop.uid);
+      origin.delete(op.number);
+    end
+  endfunction
+
+  function bit woken(grt_tb_uop uop);
+    return env.exec.written[int'(uop.renamed.dest.domain)][uop.renamed.dest.tag];
+  endfunction
+
+  // Mark completed what no longer waits for a resolution or for the wakeup of its tag in the rename block.
+  // The rename block's checker takes a wakeup only for a tag whose micro-op has not retired.
+  function void step();
+    grt_tb_uop keep[$];
+    foreach (finishing[i]) begin
+      if (finishing[i].squashed) continue;
+      if (((finishing[i].renamed.checkpoint_valid || finishing[i].mispredict) && !finishing[i].resolved) ||
+          (finishing[i].has_dest() && !woken(finishing[i]))) begin
+        keep.push_back(finishing[i]);
+        continue;
+      end
+      finishing[i].completed = 1'b1;
+    end
+    finishing = keep;
+    keep.delete();
+    foreach (moves[i]) begin
+      if (moves[i].squashed) continue;
+      if (!woken(moves[i])) begin
+        keep.push_back(moves[i]);
+        continue;
+      end
+      moves[i].completed = 1'b1;
+    end
+    moves = keep;
+  endfunction
+endclass

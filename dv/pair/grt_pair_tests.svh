@@ -1,0 +1,62 @@
+// Pairing tests
+
+class grt_pair_test extends grt_tb_test;
+  // Share of random-stream integer operations that run as multiplies and divides, per thousand
+  int mul_rate = 0;
+  int div_rate = 0;
+
+  // Cycles to run after the trace has retired, before the queues must be empty
+  int drain_cycles = 8;
+
+  virtual function void configure_sched(grt_sched_tb_knobs knobs);
+  endfunction
+endclass
+
+// Random stream with wrong paths, walks, flushes, load misses and dividers
+class grt_pair_random extends grt_pair_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 21;
+    knobs.cycles = 20000;
+    knobs.mix_weight = '{25, 8, 5, 5, 3, 8, 6, 8, 6, 12, 2, 2};
+    knobs.fma_burst_rate = 15;
+    knobs.wrong_mispredict_rate = 150;
+    knobs.dispatch_ready_rate = 950;
+    knobs.min_redirects = 20;
+    knobs.min_flushes = 10;
+    knobs.min_walks = 10;
+    knobs.min_wrong_redirects = 20;
+    knobs.min_eliminated = 200;
+    mul_rate = 60;
+    div_rate = 15;
+  endfunction
+
+  virtual function void configure_sched(grt_sched_tb_knobs knobs);
+    knobs.miss_rate = 120;
+    knobs.retry_rate = 50;
+  endfunction
+endclass
+
+// Correct path from the trace in +trace_file, with the rename replay's mispredicts and exceptions
+class grt_pair_replay extends grt_pair_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 9;
+    knobs.dispatch_ready_rate = 1000;
+    void'($value$plusargs("trace_file=%s", knobs.trace_file));
+  endfunction
+
+  virtual function void configure_sched(grt_sched_tb_knobs knobs);
+    knobs.miss_rate = 60;
+    knobs.retry_rate = 20;
+  endfunction
+
+  virtual function void setup(grt_tb_env env);
+    if (env.stream.trace == null) grt_tb_log::error("no trace given, run with +trace_file=PATH");
+    env.knobs.cycles = 20000 + 50 * env.stream.trace.entries.size();
+  endfunction
+
+  virtual function void finish(grt_tb_env env);
+    $display("retired %0d of %0d trace entries", env.stream.retired_end, env.stream.trace.entries.size());
+    if (!env.stream.trace_retired())
+      grt_tb_log::error($sformatf("cycle limit reached%s", env.stream.trace_progress()));
+  endfunction
+endclass
