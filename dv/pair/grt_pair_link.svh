@@ -85,37 +85,52 @@ class grt_pair_link;
     return result;
   endfunction
 
-  // Place the sources where the class table puts them: the address of a memory access first, then the rest in
-  // decode order. A source past the class's count must repeat a placed register, so that its tag is covered.
+  // Place the sources where the class table puts them: the address of a load or store first, then the rest in
+  // decode order. A load or store without an integer source leaves position 0 empty, because that position takes
+  // only the address. A source past the class's count must repeat a placed register, so that its tag is covered.
   function void arrange(grt_tb_uop uop, grt_pair_inst inst, ref int order[grt_sched_pkg::NumSources]);
     grt_decode_uop_t decode;
     int sources[$];
+    bit memory;
     int first;
     int limit;
+    int position;
     int k;
     decode = uop.inst.decode;
     foreach (order[j]) order[j] = -1;
     foreach (inst.place[i]) inst.place[i] = -1;
+    memory = inst.op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE};
     first = -1;
-    if (inst.op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE})
+    if (memory)
       for (k = 0; k < grt_pkg::NumSources; k++)
         if (first < 0 && grt_tb_renamed(decode.src[k]) && decode.src[k].domain == GRT_DOMAIN_INT) first = k;
-    if (first >= 0) sources.push_back(first);
     for (k = 0; k < grt_pkg::NumSources; k++) if (k != first && grt_tb_renamed(decode.src[k])) sources.push_back(k);
     case (inst.op_class)
       GRT_CLASS_LOAD, GRT_CLASS_I2F: limit = 1;
       GRT_CLASS_FMA: limit = 3;
       default: limit = 2;
     endcase
+
+    // Address
+    position = 0;
+    if (first >= 0) begin
+      order[0] = first;
+      inst.place[first] = 0;
+    end
+    if (memory) position = 1;
+
+    // Other sources in order
     foreach (sources[i]) begin
       k = sources[i];
-      if (i < limit) begin
-        order[i] = k;
-        inst.place[k] = i;
+      if (position < limit) begin
+        order[position] = k;
+        inst.place[k] = position;
+        position++;
         continue;
       end
       for (int j = 0; j < limit; j++)
-        if (decode.src[order[j]].domain == decode.src[k].domain && decode.src[order[j]].index == decode.src[k].index)
+        if (order[j] >= 0 && decode.src[order[j]].domain == decode.src[k].domain &&
+            decode.src[order[j]].index == decode.src[k].index)
           inst.place[k] = j;
       if (inst.place[k] < 0)
         grt_tb_log::error($sformatf("%s has more sources than class %s takes", uop.describe(), inst.op_class.name()));
@@ -285,6 +300,10 @@ class grt_pair_link;
     if (sched.exec.redirect_now != null || sched.exec.flush_now != null) begin
       sched.dispatch.squash(sched.exec.redirect_now, sched.exec.flush_now, cycle);
       sched.exec.squash(cycle);
+
+      // Reuse the squashed entries, as a reorder buffer does, so that the window stays within 256 indices
+      if (sched.exec.flush_now != null) rob_next = sched.exec.flush_now.rob;
+      else rob_next = grt_sched_tb_rob_next(sched.exec.redirect_now.rob);
     end
     sched.model.check_wakeups(cycle);
     wake(cycle);
