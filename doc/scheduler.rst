@@ -663,6 +663,57 @@ The block relies on these rules, which the testbench checks.
 * After the cycle of a redirect or flush, no status, notice or redirect is sent for a micro-op that it dropped, except a load status, which the block ignores.
 * Execution applies the masks and squashes of each cycle to its in-flight micro-ops.
 
+Pairing with the rename block
+-----------------------------
+
+The two blocks connect through your dispatch stage and your reorder buffer.
+Neither specification fixes every part of that connection, and the pairing testbench in ``dv/pair`` uses the rules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Topic
+     - Rule
+   * - Presentation
+     - The dispatch stage passes the group on ``rename_dispatch_uop_s3`` to ``dispatch_sched_uop_dp`` in the same cycle, slot for slot, with no register between them.
+       ``dispatch_sched_valid_dp`` is ``rename_dispatch_valid_s3``.
+   * - Dispatch ready
+     - ``dispatch_rename_ready_s2`` is ``sched_dispatch_ready_dp`` and'ed with room for six more micro-ops in the reorder buffer.
+       Rename presents a group only in the cycle after an advance, so the scheduler never sees a group after a cycle with ready low.
+   * - Payload
+     - The dispatch stage captures each slot's payload on ``rename_decode_take_s1`` and holds it by reorder-buffer index, which is the only reference that the scheduler carries.
+       It gives the class from the payload, and it places the sources where the class table puts them: the address of a load or store in source 0, then the other sources in decode order.
+       A load or store without an integer source leaves source 0 invalid, and a source beyond the class's count must name a register that is already placed.
+       An FP compare or move into x0 has no destination after renaming and is sent as ``GRT_CLASS_F2I``.
+   * - Reorder-buffer index
+     - Every presented micro-op takes the next index, eliminated moves and wrong-path micro-ops included.
+       The buffer holds at most 256 entries, so the age comparison stays exact.
+   * - Eliminated moves
+     - An eliminated move keeps its index and its reorder-buffer entry, but its slot is sent to the scheduler invalid.
+       A group of eliminated moves alone is presented with no valid slot and takes nothing.
+       Consumers of the move carry the tag of its source and wait for that tag's producer.
+   * - Wakeups
+     - ``sched_rename_wakeup_dl[d][w]`` drives ``exec_rename_wakeup_wb[d][w]`` for both domains and all six ports.
+       The ready bits that rename presents are then exactly those that the scheduler requires at arrival.
+   * - Redirect
+     - The branch unit sends one redirect to both blocks in the same cycle, with the checkpoint to rename and the reorder-buffer index to the scheduler.
+       The scheduler drops the group presented in that cycle whole, and the reorder buffer squashes it as younger than the branch.
+   * - Flush
+     - The reorder buffer raises ``rob_rename_flush_rt`` and ``rob_sched_flush_rt`` in the same cycle, the latter with the index of the oldest micro-op that does not retire.
+   * - Resolution
+     - A correctly predicted branch that holds a checkpoint is resolved to rename once its scheduler micro-op has completed.
+       The scheduler takes no resolution.
+   * - Retirement
+     - A micro-op retires no earlier than its writeback slot, after its branch resolution, and only once its confirmed wakeup has reached rename.
+       The last condition delays retirement by up to two cycles past the writeback slot.
+       It is needed because the rename block's checker (``a_wakeup_inflight``) accepts a wakeup only for a tag whose micro-op has not retired, and because a flush clears that record while the scheduler still sends the wakeups of older micro-ops.
+       An eliminated move retires once the wakeup of its tag has reached rename.
+
+The pairing tests run the rename testbench's decoder, reference model and reorder buffer and the scheduler testbench's load pipe, dividers, execution model and reference model around both blocks.
+``pair.random`` runs a random stream with wrong paths, walks, exception flushes, load misses, retries and divides, and ``pair.<case>`` replays the Spike trace of each integer and FP program of ``CASES_INT`` and ``CASES_FP``.
+Every retired value is compared with the trace or with the architectural model of the random stream.
+You run them with ``make JOBS=2 test-pair.random`` or, for one program, ``make JOBS=2 test-pair.sort``.
+
 Checks
 ------
 

@@ -186,9 +186,12 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 | Confirmed wakeups after a three-cycle delay line, six per domain | built |
 | Redirect by reorder-buffer age, flush at the excepting micro-op | built |
 | Vector build (queues VEC and VMEM) | not built |
-| Pairing test with the rename block | not built |
+| Pairing test with the rename block | built; `make test` runs a random stream and every integer and FP Spike trace through `grt_rename` and `grt_sched` together (`pair.random`, `pair.<case>`), see [Pairing with the rename block](doc/scheduler.rst) |
 
 `make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`).
+It also runs the pairing test, in which the rename block's dispatch output feeds the scheduler and the scheduler's confirmed wakeups feed the rename block (`pair.random`, and `pair.<case>` for every program of `CASES_INT` and `CASES_FP`).
+The rename testbench's reference model checks every renamed group, the scheduler testbench's model checks every select, mask and wakeup, and every retired value is compared with the Spike trace or the random stream's architectural model.
+You run one of them with `make JOBS=2 test-pair.sort`.
 `make lint` and `make elab` include the scheduler as the build `sched`, and `make mutants` runs its own table.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 
@@ -243,7 +246,8 @@ The release has the following limits, each described under known issues:
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
 | Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
-| Scheduler vector build and pairing test not built | The scheduler has no vector build yet, and no test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator. |
+| Scheduler vector build not built | The scheduler has no vector build yet, so the pairing test runs the scalar builds of both blocks only and no `pairv.*` test exists. |
+| Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
