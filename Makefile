@@ -94,7 +94,7 @@ REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_pe
 SCHED_REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(case) sched_replay_perf.$(case))
 
 # Pairing of the rename block with the scheduler: a random stream and every integer and FP program
-PAIR_TESTS := random
+PAIR_TESTS := random random_full
 PAIR_CHECKS = $(PAIR_TESTS:%=pair.%) $(foreach case,$(CASES_INT) $(CASES_FP),pair.$(case))
 
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
@@ -269,8 +269,8 @@ test-sched_replay_perf.%: build-sched_tb case-trace.%
 	@$(call run_test,sched_replay_perf.$*,build/sched_tb/grt_sched_tb,replay_perf) +trace_file=build/cases/$*.trace
 	@grep -h '^\[[0-9]*\] throughput' build/logs/sched_replay_perf.$*.log | sed 's/^/       /' || true
 
-test-pair.random: build-pair_tb
-	@$(call run_test,pair.random,build/pair_tb/grt_pair_tb,random)
+$(PAIR_TESTS:%=test-pair.%): test-pair.%: build-pair_tb
+	@$(call run_test,pair.$*,build/pair_tb/grt_pair_tb,$*)
 
 test-pair.%: build-pair_tb case-trace.%
 	@$(call run_test,pair.$*,build/pair_tb/grt_pair_tb,replay) +trace_file=build/cases/$*.trace

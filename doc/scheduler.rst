@@ -710,7 +710,9 @@ Neither specification fixes every part of that connection, and the pairing testb
        An eliminated move retires once the wakeup of its tag has reached rename.
 
 The pairing tests run the rename testbench's decoder, reference model and reorder buffer and the scheduler testbench's load pipe, dividers, execution model and reference model around both blocks.
-``pair.random`` runs a random stream with wrong paths, walks, exception flushes, load misses, retries and divides, and ``pair.<case>`` replays the Spike trace of each integer and FP program of ``CASES_INT`` and ``CASES_FP``.
+``pair.random`` runs a random stream with wrong paths, walks, exception flushes, load misses, retries and divides.
+``pair.random_full`` adds long divides with dependents, which fill the queues, and it requires that S2 wait for ``sched_dispatch_ready_dp`` in at least 200 cycles.
+``pair.<case>`` replays the Spike trace of each integer and FP program of ``CASES_INT`` and ``CASES_FP``.
 Every retired value is compared with the trace or with the architectural model of the random stream.
 You run them with ``make JOBS=2 test-pair.random`` or, for one program, ``make JOBS=2 test-pair.sort``.
 

@@ -2,6 +2,7 @@
 
 function automatic grt_pair_env grt_pair_create(string name, int unsigned seed, bit seed_given);
   grt_pair_random random;
+  grt_pair_random_full random_full;
   grt_pair_replay replay;
   grt_pair_test test;
   grt_tb_knobs knobs;
@@ -11,6 +12,10 @@ function automatic grt_pair_env grt_pair_create(string name, int unsigned seed, 
     "random": begin
       random = new();
       test = random;
+    end
+    "random_full": begin
+      random_full = new();
+      test = random_full;
     end
     "replay": begin
       replay = new();

@@ -5,6 +5,7 @@ class grt_pair_env extends grt_tb_env;
   grt_sched_tb_env sched;
   grt_pair_link link;
   int drain_cycle = -1;
+  int sched_held;
 
   function new(grt_pair_test test, grt_tb_knobs knobs, grt_sched_tb_knobs sched_knobs);
     grt_pair_sched_test sched_test;
@@ -65,6 +66,7 @@ class grt_pair_env extends grt_tb_env;
       reset_takes++;
     end
     measure_resume();
+    if (!recovery && dispatch.stage2.size() != 0 && !sched.ports.dispatch_ready && ports.stall == '0) sched_held++;
     if (!recovery && ports.take != '0) begin
       if (first_take_cycle < 0) first_take_cycle = cycle;
       last_take_cycle = cycle;
@@ -120,7 +122,10 @@ class grt_pair_env extends grt_tb_env;
     if (last_take_cycle > first_take_cycle)
       grt_tb_log::info($sformatf("throughput %0.2f micro-ops retired per cycle from the first take to the last",
                                  real'(retired) / real'(last_take_cycle - first_take_cycle + 1)));
+    grt_tb_log::info($sformatf("S2 held by the scheduler's dispatch ready in %0d cycles", sched_held));
     if (link.sent == 0) grt_tb_log::error("nothing reached the scheduler");
+    if (sched_held < pair_test.min_sched_held)
+      grt_tb_log::error($sformatf("S2 waited for the scheduler's dispatch ready in only %0d cycles", sched_held));
     super.finish();
   endfunction
 endclass

@@ -8,6 +8,9 @@ class grt_pair_test extends grt_tb_test;
   // Cycles to run after the trace has retired, before the queues must be empty
   int drain_cycles = 8;
 
+  // Cycles in which S2 must have waited for the scheduler's dispatch ready alone
+  int min_sched_held = 0;
+
   virtual function void configure_sched(grt_sched_tb_knobs knobs);
   endfunction
 endclass
@@ -33,6 +36,28 @@ class grt_pair_random extends grt_pair_test;
   virtual function void configure_sched(grt_sched_tb_knobs knobs);
     knobs.miss_rate = 120;
     knobs.retry_rate = 50;
+  endfunction
+endclass
+
+// Long divides with dependents, which fill the queues and hold rename on the scheduler's dispatch ready
+class grt_pair_random_full extends grt_pair_test;
+  virtual function void configure(grt_tb_knobs knobs);
+    knobs.seed = 22;
+    knobs.cycles = 20000;
+    knobs.mix_weight = '{40, 6, 4, 2, 2, 6, 4, 4, 4, 8, 1, 1};
+    knobs.hot_register_rate = 800;
+    knobs.dispatch_ready_rate = 1000;
+    knobs.min_redirects = 10;
+    knobs.min_flushes = 5;
+    mul_rate = 100;
+    div_rate = 150;
+    min_sched_held = 200;
+  endfunction
+
+  virtual function void configure_sched(grt_sched_tb_knobs knobs);
+    knobs.divide_min = 20;
+    knobs.divide_max = 60;
+    knobs.miss_rate = 80;
   endfunction
 endclass
 

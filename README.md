@@ -189,7 +189,7 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 | Pairing test with the rename block | built; `make test` runs a random stream and every integer and FP Spike trace through `grt_rename` and `grt_sched` together (`pair.random`, `pair.<case>`), see [Pairing with the rename block](doc/scheduler.rst) |
 
 `make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`).
-It also runs the pairing test, in which the rename block's dispatch output feeds the scheduler and the scheduler's confirmed wakeups feed the rename block (`pair.random`, and `pair.<case>` for every program of `CASES_INT` and `CASES_FP`).
+It also runs the pairing test, in which the rename block's dispatch output feeds the scheduler and the scheduler's confirmed wakeups feed the rename block (`pair.random`, `pair.random_full`, and `pair.<case>` for every program of `CASES_INT` and `CASES_FP`).
 The rename testbench's reference model checks every renamed group, the scheduler testbench's model checks every select, mask and wakeup, and every retired value is compared with the Spike trace or the random stream's architectural model.
 You run one of them with `make JOBS=2 test-pair.sort`.
 `make lint` and `make elab` include the scheduler as the build `sched`, and `make mutants` runs its own table.
@@ -200,6 +200,7 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 | Issues per cycle on a saturating stream of independent micro-ops over the eight ports, six dispatched per cycle | none | 4.78 | `make test` (`sched.perf_issue`) |
 | Single-cycle dependents selected in the cycle after their producer | every link of a chain | every link of a 64-long chain; 0.768 of the links in a mixed stream of interleaved chains, where the others lose the select to an older eligible micro-op of their queue | `make test` (`sched.dir_alu_chain`, `sched.perf_chain`) |
 | Cycles from a load's select to its dependent's select on a hit | 4 | 4 in every directed case; in a load-heavy random stream at least 4, exactly 4 for 2,698 of 3,574 dependents, mean 5.99 | `make test` (`sched.dir_load_hit`, `sched.perf_load`) |
+| Pairing checks of `grt_rename` with `grt_sched` that pass | every one | 14 of 14: `pair.random`, `pair.random_full` (S2 waits for the scheduler's dispatch ready in 15,241 of 20,000 cycles) and the 12 integer and FP programs | `make test` (`pair.*`) |
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
 | Flip-flop bits and worst slack per stage at 320 MHz | about 14,400 bits, no negative slack | not measured: `make synth-sched` stopped at its time limit inside ABC on a loaded machine, and a second run was stopped unfinished | `make synth-sched` |
 | Deliberate test bugs caught | all 30, at most two waived with a reason | 28 of 30 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
