@@ -18,6 +18,10 @@ module grt_sched
     output grt_spec_t                                          sched_exec_confirm_cm,
     // Variable-latency units
     input  grt_rob_ref_t      [  NumDividers-1:0]              exec_sched_notice_ex,
+`ifdef GRT_VECTOR
+    // Vector load unit
+    input  grt_rob_ref_t                                       vmem_sched_notice_ex,
+`endif
     // Branch unit and reorder buffer
     input  grt_rob_ref_t                                       branch_sched_redirect_ex,
     input  grt_rob_ref_t                                       rob_sched_flush_rt,
@@ -100,6 +104,9 @@ module grt_sched
       .iq_wake_select_sl     (iq_wake_select_sl),
       .load_wake_slot_sl     (load_all_slot_sl),
       .exec_wake_notice_ex   (exec_sched_notice_ex),
+`ifdef GRT_VECTOR
+      .vmem_wake_notice_ex   (vmem_sched_notice_ex),
+`endif
       .load_wake_cancel_cm   (load_all_cancel_cm),
       .load_wake_confirm_cm  (load_all_confirm_cm),
       .sched_wake_squash_ex  (sched_all_squash_ex),

@@ -10,6 +10,9 @@ module grt_sched_wake
     input grt_shadow_slot_t [NumLoadPorts-1:0] load_wake_slot_sl,
     // Variable-latency notices
     input grt_rob_ref_t [NumDividers-1:0] exec_wake_notice_ex,
+`ifdef GRT_VECTOR
+    input grt_rob_ref_t vmem_wake_notice_ex,
+`endif
     // Masks and squash of this cycle
     input grt_spec_t load_wake_cancel_cm,
     input grt_spec_t load_wake_confirm_cm,
@@ -56,6 +59,16 @@ module grt_sched_wake
 
   typedef logic [ReserveBits:1] reserve_t;
 
+  // Writeback port and latency-pipeline stage of a select
+  localparam int unsigned StageBits = $clog2(MaxFixedLatency);
+
+  typedef struct packed {
+    logic                  timed;
+    logic [DomainBits-1:0] domain;
+    logic [WbPortBits-1:0] wb;
+    logic [StageBits-1:0]  stage;
+  } route_t;
+
   // Check sizes
   // The live-bit layout below assumes masks in X+5, a broadcast in X+3 and three delay stages.
   if (WbNotice < 2 || WbNotice > ReserveBits + 1 || DelayStages != 3 || MaxFixedLatency != 4
@@ -63,141 +76,32 @@ module grt_sched_wake
     $error("grt_sched_wake: unsupported WbNotice, DelayStages, MaxFixedLatency or ShadowSlots");
   end
 
-  // ---------------------------------------------------------------------------
-  // Port tables
-  // The tables are evaluated at elaboration alone, so they are left out of line coverage.
+  // Read a bus table for a generate parameter
+  // The read goes through a function, because the simulator does not fold an unpacked package
+  // table indexed directly in a parameter.
+  typedef int unsigned bus_table_t[NumDomains][WbPorts];
 
-  /* verilator coverage_off */
-
-  // Domain of the register a class writes, loads by their destination
-  function automatic grt_sched_domain_e result_domain(grt_sched_class_e op_class,
-                                                      grt_sched_domain_e dest_domain);
-    case (op_class)
-      GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV: return GRT_SCHED_FP;
-      GRT_CLASS_LOAD: return dest_domain;
-      default: return GRT_SCHED_INT;
-    endcase
+  function automatic int unsigned bus_entry(bus_table_t table_in, int unsigned domain,
+                                            int unsigned wb);
+    return table_in[domain][wb];
   endfunction
 
   // True for a class that a port takes and that writes back after a fixed latency
-  function automatic logic fixed_result(grt_sched_port_e port, grt_sched_class_e op_class);
-    return class_queues(op_class) [port] && !class_variable(op_class) &&
-        (class_latency(op_class) > 0) && (op_class != GRT_CLASS_LOAD);
+  // Loads write back from their own pipeline below, so they are left out.
+  function automatic logic fixed_result(int unsigned port, int unsigned op_class);
+    return PortClassWb[port][op_class] != NoWb && ClassLatency[op_class] > 0
+        && op_class != int'(GRT_CLASS_LOAD);
   endfunction
 
-  // Writeback port of a fixed or divide class on its port, in its own domain
-  function automatic int unsigned class_wb(grt_sched_port_e port, grt_sched_class_e op_class);
-    return result_wb_port(port, op_class, result_domain(op_class, GRT_SCHED_INT));
+  // True for a result that goes to the FP port of a class that follows its destination
+  function automatic logic fp_result(int unsigned op_class, grt_sched_dest_t dest);
+    return ClassByDest[op_class] && dest.valid && dest.domain == GRT_SCHED_FP;
   endfunction
 
-  function automatic int unsigned class_domain(grt_sched_class_e op_class);
-    return int'(result_domain(op_class, GRT_SCHED_INT));
+  // True for a select of the given class
+  function automatic logic selected(grt_select_t select, int unsigned op_class);
+    return select.valid && select.op_class == grt_sched_class_e'(op_class);
   endfunction
-
-  // True for a port whose every class has a latency of one
-  function automatic logic port_single(grt_sched_port_e port);
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (class_queues(
-              grt_sched_class_e'(c)
-          ) [port] && (class_variable(
-              grt_sched_class_e'(c)
-          ) || class_latency(
-              grt_sched_class_e'(c)
-          ) != 1)) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // Port whose single-cycle classes drive a bus, NumPorts for none
-  function automatic int unsigned single_port(int unsigned domain, int unsigned wb);
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (fixed_result(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) && class_latency(
-                grt_sched_class_e'(c)
-            ) == 1 && class_domain(
-                grt_sched_class_e'(c)
-            ) == domain && class_wb(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) == wb) begin
-          return p;
-        end
-      end
-    end
-    return NumPorts;
-  endfunction
-
-  // Class and port of each divider
-  function automatic int unsigned divider_class(int unsigned divider);
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (class_variable(
-              grt_sched_class_e'(c)
-          ) && class_divider(
-              grt_sched_class_e'(c)
-          ) == divider) begin
-        return c;
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic int unsigned divider_port(int unsigned divider);
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (class_queues(grt_sched_class_e'(divider_class(divider))) [p]) begin
-        return p;
-      end
-    end
-    return 0;
-  endfunction
-
-  // Latency pipeline depth of a bus, past the single-cycle and load results
-  function automatic int unsigned pending_depth(int unsigned domain, int unsigned wb);
-    int unsigned depth;
-    depth = 0;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (fixed_result(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) && class_latency(
-                grt_sched_class_e'(c)
-            ) > 1 && class_domain(
-                grt_sched_class_e'(c)
-            ) == domain && class_wb(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) == wb) begin
-          depth = (class_latency(grt_sched_class_e'(c)) - 1 > depth) ?
-              class_latency(grt_sched_class_e'(c)) - 1 : depth;
-        end
-      end
-    end
-    for (int unsigned i = 0; i < NumDividers; i++) begin
-      if (class_domain(
-              grt_sched_class_e'(divider_class(i))
-          ) == domain && class_wb(
-              grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i))
-          ) == wb) begin
-        depth = (WbNotice - 1 > depth) ? WbNotice - 1 : depth;
-      end
-    end
-    return depth;
-  endfunction
-
-  // Load port that writes back on a bus, NumLoadPorts for none
-  function automatic int unsigned load_bus_port(grt_sched_domain_e domain, int unsigned wb);
-    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
-      if (result_wb_port(
-              grt_sched_port_e'(int'(GRT_PORT_M0) + l), GRT_CLASS_LOAD, domain
-          ) == wb) begin
-        return l;
-      end
-    end
-    return NumLoadPorts;
-  endfunction
-
-  /* verilator coverage_on */
 
   // Drop a cancelled or squashed entry and clear its confirmed bits
   function automatic logic survives(logic valid, grt_spec_t spec, grt_rob_t rob, grt_spec_t cancel,
@@ -285,7 +189,7 @@ module grt_sched_wake
 
   always_comb begin
     for (int unsigned i = 0; i < NumDividers; i++) begin
-      automatic grt_select_t select = iq_wake_select_sl[divider_port(i)];
+      automatic grt_select_t select = iq_wake_select_sl[DividerPort[i]];
       automatic grt_spec_t   spec = place(divide_q[i].source, mask_slot);
 
       // Match the notice
@@ -300,7 +204,7 @@ module grt_sched_wake
       );
 
       // Start, age and end the record
-      divide_take[i] = select.valid && (select.op_class == grt_sched_class_e'(divider_class(i))) &&
+      divide_take[i] = select.valid && (select.op_class == DividerClass[i]) &&
           !squashed(select.rob, sched_wake_squash_ex);
       divide_live[i] = survives(divide_valid_q[i], spec, divide_q[i].rob, load_wake_cancel_cm,
                                 sched_wake_squash_ex);
@@ -333,6 +237,117 @@ module grt_sched_wake
     end
   end
 
+`ifdef GRT_VECTOR
+  // ---------------------------------------------------------------------------
+  // Vector-load records
+  // A record follows the divider rules, and a notice is matched against every record by index.
+
+  localparam int unsigned VecLoadDomain = int'(GRT_SCHED_VEC);
+  localparam int unsigned VecLoadWb = result_wb_port(GRT_PORT_VM0, GRT_CLASS_VLOAD, GRT_SCHED_VEC);
+
+  logic        [VecLoadRecords-1:0] vload_valid_q;
+  logic        [VecLoadRecords-1:0] vload_valid_d;
+  logic        [VecLoadRecords-1:0] vload_free;
+  logic        [VecLoadRecords-1:0] vload_take;
+  logic        [VecLoadRecords-1:0] vload_hit;
+  logic        [VecLoadRecords-1:0] vload_live;
+  logic        [VecLoadRecords-1:0] vload_enable;
+  divide_t     [VecLoadRecords-1:0] vload_q;
+  divide_t     [VecLoadRecords-1:0] vload_d;
+  grt_rob_t    [VecLoadRecords-1:0] vload_rob;
+  grt_spec_t   [VecLoadRecords-1:0] vload_spec;
+  grt_select_t                      vload_select;
+  logic                             vload_class;
+  logic                             vload_start;
+  logic                             vload_notice_valid;
+  divide_t                          vload_notice;
+
+  // Take the lowest free record for a vector load selected now
+  assign vload_select = iq_wake_select_sl[GRT_PORT_VM0];
+  assign vload_class  = selected(vload_select, int'(GRT_CLASS_VLOAD));
+  assign vload_start  = vload_class && !squashed(vload_select.rob, sched_wake_squash_ex);
+  assign vload_free   = ~vload_valid_q;
+  assign vload_take   = {VecLoadRecords{vload_start}} & vload_free & (~vload_free + 1'b1);
+
+  always_comb begin
+    vload_notice_valid = 1'b0;
+    vload_notice = '0;
+    for (int unsigned r = 0; r < VecLoadRecords; r++) begin
+      vload_rob[r] = vload_q[r].rob;
+      vload_spec[r] = place(vload_q[r].source, mask_slot);
+
+      // Match the notice
+      vload_hit[r] = vload_valid_q[r] && vmem_wake_notice_ex.valid
+          && (vmem_wake_notice_ex.rob == vload_rob[r]);
+      vload_notice_valid |= survives(
+          vload_hit[r] && vload_q[r].dest.valid,
+          vload_spec[r],
+          vload_rob[r],
+          load_wake_cancel_cm,
+          sched_wake_squash_ex
+      );
+      vload_notice |= {$bits(divide_t) {vload_hit[r]}} & vload_q[r];
+
+      // Start, age and end the record
+      vload_live[r] = survives(vload_valid_q[r], vload_spec[r], vload_rob[r], load_wake_cancel_cm,
+                               sched_wake_squash_ex);
+      vload_valid_d[r] = vload_take[r] || (vload_live[r] && !vload_hit[r]);
+      vload_enable[r] = vload_take[r] || vload_valid_q[r];
+      vload_d[r] = '{dest: vload_q[r].dest, rob: vload_q[r].rob, source: '0};
+      if (vload_take[r]) begin
+        vload_d[r] = '{
+            dest: vload_select.dest,
+            rob: vload_select.rob,
+            source: pick(vload_select.spec, status_slot)
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vload_valid_q <= '0;
+    end else begin
+      vload_valid_q <= vload_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < VecLoadRecords; r++) begin
+      if (vload_enable[r]) begin
+        vload_q[r] <= vload_d[r];
+      end
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Routes of the selects with a latency above one
+
+  route_t [NumPorts-1:0] route_sl;
+
+  // Look up the writeback port and pipeline stage of each select once
+  // The domain comes from the class, so that a micro-op without a destination still
+  // reserves its slot on the right port.
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      route_sl[p] = '0;
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (fixed_result(p, c) && ClassLatency[c] > 1 && selected(iq_wake_select_sl[p], c)) begin
+          route_sl[p].timed = 1'b1;
+          route_sl[p].stage = StageBits'(ClassLatency[c] - 2);
+          if (fp_result(c, iq_wake_select_sl[p].dest)) begin
+            route_sl[p].domain = DomainBits'(GRT_SCHED_FP);
+            route_sl[p].wb = WbPortBits'(PortFpWb[p]);
+          end else begin
+            route_sl[p].domain = DomainBits'(ClassDomain[c]);
+            route_sl[p].wb = WbPortBits'(PortClassWb[p][c]);
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Writeback slot reservations
 
@@ -340,8 +355,6 @@ module grt_sched_wake
   reserve_t [NumDomains-1:0][WbPorts-1:0] reserve_d;
 
   // Reserve each fixed result's slot and each notice's slot
-  // The domain comes from the class, so that a micro-op without a destination still
-  // reserves its slot on the right port.
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
       for (int unsigned w = 0; w < WbPorts; w++) begin
@@ -349,27 +362,21 @@ module grt_sched_wake
       end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (fixed_result(
-                grt_sched_port_e'(p), grt_sched_class_e'(c)
-            ) && class_latency(
-                grt_sched_class_e'(c)
-            ) > 1) begin
-          if (iq_wake_select_sl[p].valid && (iq_wake_select_sl[p].op_class == grt_sched_class_e'(c))) begin
-            reserve_d[class_domain(grt_sched_class_e'(c))][
-                class_wb(grt_sched_port_e'(p), grt_sched_class_e'(c))][
-                class_latency(grt_sched_class_e'(c))-1] = 1'b1;
-          end
-        end
+      if (route_sl[p].timed) begin
+        reserve_d[route_sl[p].domain][route_sl[p].wb][route_sl[p].stage+1] = 1'b1;
       end
     end
     for (int unsigned i = 0; i < NumDividers; i++) begin
       if (notice_hit[i]) begin
-        reserve_d[class_domain(grt_sched_class_e'(divider_class(i)))][
-            class_wb(grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i)))][
+        reserve_d[ClassDomain[DividerClass[i]]][PortClassWb[DividerPort[i]][DividerClass[i]]][
             WbNotice-1] = 1'b1;
       end
     end
+`ifdef GRT_VECTOR
+    if (|vload_hit) begin
+      reserve_d[VecLoadDomain][VecLoadWb][WbNotice-1] = 1'b1;
+    end
+`endif
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -385,24 +392,27 @@ module grt_sched_wake
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        wake_iq_class_ready_sl[p][c] = 1'b0;
-        if (class_queues(grt_sched_class_e'(c)) [p]) begin
-          if (class_variable(grt_sched_class_e'(c))) begin
-            wake_iq_class_ready_sl[p][c] = !divide_valid_q[class_divider(grt_sched_class_e'(c))];
-          end else if (!fixed_result(
-                  grt_sched_port_e'(p), grt_sched_class_e'(c)
-              ) || class_latency(
-                  grt_sched_class_e'(c)
-              ) > ReserveBits) begin
-            wake_iq_class_ready_sl[p][c] = 1'b1;
-          end else begin
-            wake_iq_class_ready_sl[p][c] = !reserve_q[class_domain(grt_sched_class_e'(c))][
-                class_wb(grt_sched_port_e'(p), grt_sched_class_e'(c))][
-                class_latency(grt_sched_class_e'(c))];
-          end
+        automatic grt_queue_mask_t queues = class_queues(grt_sched_class_e'(c));
+        automatic logic fixed = fixed_result(p, c);
+        if (!queues[p]) begin
+          wake_iq_class_ready_sl[p][c] = 1'b0;
+        end else if (ClassDivider[c] != NoDivider) begin
+          wake_iq_class_ready_sl[p][c] = !divide_valid_q[ClassDivider[c]];
+        end else if (!fixed || ClassLatency[c] > ReserveBits) begin
+          wake_iq_class_ready_sl[p][c] = 1'b1;
+        end else if (ClassByDest[c]) begin
+          wake_iq_class_ready_sl[p][c] =
+              !reserve_q[ClassDomain[c]][PortClassWb[p][c]][ClassLatency[c]]
+              && !reserve_q[GRT_SCHED_FP][PortFpWb[p]][ClassLatency[c]];
+        end else begin
+          wake_iq_class_ready_sl[p][c] =
+              !reserve_q[ClassDomain[c]][PortClassWb[p][c]][ClassLatency[c]];
         end
       end
     end
+`ifdef GRT_VECTOR
+    wake_iq_class_ready_sl[GRT_PORT_VM0][GRT_CLASS_VLOAD] = !(&vload_valid_q);
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -464,9 +474,9 @@ module grt_sched_wake
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
     for (genvar w = 0; w < WbPorts; w++) begin : g_bus
-      localparam int unsigned Depth = pending_depth(d, w);
-      localparam int unsigned SinglePort = single_port(d, w);
-      localparam int unsigned LoadPort = load_bus_port(grt_sched_domain_e'(d), w);
+      localparam int unsigned Depth = bus_entry(BusDepth, d, w);
+      localparam int unsigned SinglePort = bus_entry(BusSinglePort, d, w);
+      localparam int unsigned LoadPort = bus_entry(BusLoadPort, d, w);
 
       grt_bcast_t timed;
 
@@ -506,35 +516,26 @@ module grt_sched_wake
             automatic payload_t entry = '{tag: pending_now[j+1].tag, rob: pending_now[j+1].rob};
             pending_source_d[j] = '0;
             for (int unsigned p = 0; p < NumPorts; p++) begin
-              for (int unsigned c = 0; c < NumClasses; c++) begin
-                if (fixed_result(
-                        grt_sched_port_e'(p), grt_sched_class_e'(c)
-                    ) && class_latency(
-                        grt_sched_class_e'(c)
-                    ) == j + 2 && class_domain(
-                        grt_sched_class_e'(c)
-                    ) == d && class_wb(
-                        grt_sched_port_e'(p), grt_sched_class_e'(c)
-                    ) == w) begin
-                  if (iq_wake_select_sl[p].valid && (iq_wake_select_sl[p].op_class == grt_sched_class_e'(c))
-                      && iq_wake_select_sl[p].dest.valid) begin
-                    entry_valid = !squashed(iq_wake_select_sl[p].rob, sched_wake_squash_ex);
-                    entry = '{tag: iq_wake_select_sl[p].dest.tag, rob: iq_wake_select_sl[p].rob};
-                    pending_source_d[j] = pick(iq_wake_select_sl[p].spec, status_slot);
-                  end
-                end
+              if (route_sl[p].timed && route_sl[p].domain == d && route_sl[p].wb == w
+                  && route_sl[p].stage == StageBits'(j) && iq_wake_select_sl[p].dest.valid) begin
+                entry_valid = !squashed(iq_wake_select_sl[p].rob, sched_wake_squash_ex);
+                entry = '{tag: iq_wake_select_sl[p].dest.tag, rob: iq_wake_select_sl[p].rob};
+                pending_source_d[j] = pick(iq_wake_select_sl[p].spec, status_slot);
               end
             end
             for (int unsigned i = 0; i < NumDividers; i++) begin
-              if (j + 2 == WbNotice && class_domain(
-                      grt_sched_class_e'(divider_class(i))
-                  ) == d && class_wb(
-                      grt_sched_port_e'(divider_port(i)), grt_sched_class_e'(divider_class(i))
-                  ) == w && notice_valid[i]) begin
+              if (j + 2 == WbNotice && ClassDomain[DividerClass[i]] == d
+                  && PortClassWb[DividerPort[i]][DividerClass[i]] == w && notice_valid[i]) begin
                 entry_valid = 1'b1;
                 entry = '{tag: divide_q[i].dest.tag, rob: divide_q[i].rob};
               end
             end
+`ifdef GRT_VECTOR
+            if (j + 2 == WbNotice && d == VecLoadDomain && w == VecLoadWb && vload_notice_valid) begin
+              entry_valid = 1'b1;
+              entry = '{tag: vload_notice.dest.tag, rob: vload_notice.rob};
+            end
+`endif
             pending_valid_d[j] = entry_valid;
             pending_d[j] = entry;
           end
@@ -583,13 +584,13 @@ module grt_sched_wake
       if (SinglePort < NumPorts) begin : g_single
         logic single_valid;
 
-        if (port_single(grt_sched_port_e'(SinglePort))) begin : g_all
+        if (PortSingle[SinglePort]) begin : g_all
           assign single_valid = iq_wake_select_sl[SinglePort].valid && iq_wake_select_sl[SinglePort].dest.valid;
         end else begin : g_class
-          assign single_valid = iq_wake_select_sl[SinglePort].valid && iq_wake_select_sl[SinglePort].dest.valid
-              && (class_latency(
-              iq_wake_select_sl[SinglePort].op_class
-          ) == 1);
+          logic single_class;
+          assign single_class = class_latency(iq_wake_select_sl[SinglePort].op_class) == 1;
+          assign single_valid = iq_wake_select_sl[SinglePort].valid
+              && iq_wake_select_sl[SinglePort].dest.valid && single_class;
         end
         assign wake_all_bcast_bc[d][w] = single_valid ?
             '{

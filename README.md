@@ -185,14 +185,14 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 | Load-hit speculation with 12 shadow slots, miss, retry, fills shared by several loads, cancel and confirm masks | built |
 | Confirmed wakeups after a three-cycle delay line, six per domain | built |
 | Redirect by reorder-buffer age, flush at the excepting micro-op | built |
-| Vector build (queues VEC and VMEM) | not built |
-| Pairing test with the rename block | built; `make test` runs a random stream and every integer and FP Spike trace through `grt_rename` and `grt_sched` together (`pair.random`, `pair.<case>`), see [Pairing with the rename block](doc/scheduler.rst) |
+| Vector build (queues VEC and VMEM, file list `rtl/sched/grt_sched_vector.f`) | built; checked by lint, elaboration and unit tests only (`iq.random_vec`, `iq.random_vmem`, `wakev.*`) |
+| Pairing test with the rename block | built for the scalar builds; `make test` runs a random stream and every integer and FP Spike trace through `grt_rename` and `grt_sched` together (`pair.random`, `pair.random_full`, `pair.<case>`), see [Pairing with the rename block](doc/scheduler.rst). No vector pairing (`pairv.*`) |
 
-`make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`).
+`make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`, and `wakev.*` in the vector build).
 It also runs the pairing test, in which the rename block's dispatch output feeds the scheduler and the scheduler's confirmed wakeups feed the rename block (`pair.random`, `pair.random_full`, and `pair.<case>` for every program of `CASES_INT` and `CASES_FP`).
 The rename testbench's reference model checks every renamed group, the scheduler testbench's model checks every select, mask and wakeup, and every retired value is compared with the Spike trace or the random stream's architectural model.
 You run one of them with `make JOBS=2 test-pair.sort`.
-`make lint` and `make elab` include the scheduler as the build `sched`, and `make mutants` runs its own table.
+`make lint` and `make elab` include the scheduler as the builds `sched` and `sched_vector`, and `make mutants` runs its own table.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 
 | Measure | Target | Result | Measured by |
@@ -244,10 +244,11 @@ The release has the following limits, each described under known issues:
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake is the vector build's tightest path at 394 ps before placement, against 546 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The scalar netlist of `make synth` has 171,948 cells (20,241 µm²) after the area revision. [doc/area.rst](doc/area.rst) still gives the breakdown by unit and structure of release 1.0 and lists further savings, and `make area` has not been run on the revision. |
+| Scheduler vector build untimed and without a top-level test | The vector build of `grt_sched` adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops. This is an argument from the structure: `make synth-sched` synthesizes only the scalar build, so no slack of the vector build's arrival path or wakeup-select loop has been measured. Its V2S reservations and vector-load records are checked by the wakeup unit test `wakev.vector` and the bound checkers, and no top-level scheduler test runs on the vector build yet. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
 | Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
-| Scheduler vector build not built | The scheduler has no vector build yet, so the pairing test runs the scalar builds of both blocks only and no `pairv.*` test exists. |
+| No vector pairing test | The pairing test runs the scalar builds of both blocks only. The scheduler's vector build has no top-level testbench yet, and no `pairv.*` test over `CASES_VEC` exists. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
