@@ -113,6 +113,9 @@ SCHED_REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(cas
 
 # Scheduler replay of every vector program in the scheduler's vector build
 SCHEDV_REPLAY_CHECKS = $(CASES_VEC:%=schedv_replay.%)
+# Pairing of the rename block with the scheduler: a random stream and every integer and FP program
+PAIR_TESTS := random random_full
+PAIR_CHECKS = $(PAIR_TESTS:%=pair.%) $(foreach case,$(CASES_INT) $(CASES_FP),pair.$(case))
 
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
@@ -122,7 +125,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: area area-report
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-wake_vector build-iq build-formal_sim
-.PHONY: build-sched_tb build-sched_tb_vector synth-run synth-sched sta sta-check sta-run
+.PHONY: build-sched_tb build-sched_tb_vector build-pair_tb synth-run synth-sched sta sta-check sta-run
 
 all: ci
 
@@ -237,6 +240,8 @@ build-sched_tb:
 
 build-sched_tb_vector:
 	@$(call build,sched_tb_vector,grt_sched_tb,$(sched_vector_checkers_FILES) -f dv/sched/tb.f)
+build-pair_tb:
+	@$(call build,pair_tb,grt_pair_tb,$(checkers_FILES) $(sched_checkers_FILES) -f dv/pair/pair.f)
 
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
@@ -247,7 +252,7 @@ run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
 test:
 	@rm -rf build/results/test
 	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%) \
-	  $(SCHED_REPLAY_CHECKS:%=test-%) $(SCHEDV_REPLAY_CHECKS:%=test-%)
+	  $(SCHED_REPLAY_CHECKS:%=test-%) $(SCHEDV_REPLAY_CHECKS:%=test-%) $(PAIR_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
 test-mvelim.%: build-mvelim
@@ -311,6 +316,11 @@ test-schedv.%: build-sched_tb_vector
 
 test-schedv_replay.%: build-sched_tb_vector case-trace.%
 	@$(call run_test,schedv_replay.$*,build/sched_tb_vector/grt_sched_tb,replay) +trace_file=build/cases/$*.trace
+$(PAIR_TESTS:%=test-pair.%): test-pair.%: build-pair_tb
+	@$(call run_test,pair.$*,build/pair_tb/grt_pair_tb,$*)
+
+test-pair.%: build-pair_tb case-trace.%
+	@$(call run_test,pair.$*,build/pair_tb/grt_pair_tb,replay) +trace_file=build/cases/$*.trace
 
 test-formal_sim.%: build-formal_sim
 	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
@@ -625,7 +635,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/sched_tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/wake_vector_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/sched_tb_vector build/pair_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/wake_vector_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
