@@ -22,8 +22,16 @@ package grt_sched_pkg;
 
   // Queues and ports, one queue per port
   localparam int unsigned NumQueues = NumPorts;
-  localparam int unsigned QueueEntries = 16;
   localparam int unsigned QueueWrites = 2;
+
+  // Entries per queue and fill identifiers, fewer in the small configuration of the formal proofs
+`ifdef GRT_SCHED_SMALL
+  localparam int unsigned QueueEntries = 4;
+  localparam int unsigned FillIds = 2;
+`else
+  localparam int unsigned QueueEntries = 16;
+  localparam int unsigned FillIds = 8;
+`endif
 
   // Writeback ports per domain, matching the rename block's wakeups
   localparam int unsigned WbPorts = 6;
@@ -47,8 +55,7 @@ package grt_sched_pkg;
   localparam int unsigned VecLoadRecords = 4;
 `endif
 
-  // Fill identifiers of the load pipe
-  localparam int unsigned FillIds = 8;
+  // Fill inputs of the load pipe
   localparam int unsigned FillPorts = 2;
 
   // Derived widths
