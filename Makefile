@@ -35,6 +35,7 @@ WAKE_TESTS := random divider delay_squash reset load
 # Issue queue tests, each on the build of its queue kind
 IQ_TESTS := random random_mem random_fp reset load_timing
 FORMAL_SIM_TESTS := random
+SCHED_FORMAL_SIM_TESTS := random
 # Tests of the issue scheduler's testbench
 SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_hit dir_miss_tree dir_pointer_miss \
   dir_retry dir_fill_status dir_shared_fill dir_redirect_shadow dir_flush_delay dir_full_queue dir_five_loads \
@@ -85,7 +86,7 @@ SLANG := slang -Wextra -Werror $(SLANG_WAIVERS)
 LINT_BUILDS := scalar small checkers vector sched sched_checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
   $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(WAKE_TESTS:%=wake.%) $(FORMAL_SIM_TESTS:%=formal_sim.%) \
-  $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%)
+  $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%) $(SCHED_FORMAL_SIM_TESTS:%=sched_formal_sim.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
@@ -96,11 +97,12 @@ SCHED_REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(cas
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
-.PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
+.PHONY: all ci lint test elab synth mutants coverage formal formal-deep formal-sched clean
 .PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls
 .PHONY: area area-run area-report
 .PHONY: model
-.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-iq build-formal_sim
+.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-iq build-formal_sim \
+  build-sched_formal_sim
 .PHONY: build-sched_tb synth-run synth-sched sta sta-check sta-run
 
 all: ci
@@ -196,6 +198,11 @@ build-formal_sim:
 build-sched_tb:
 	@$(call build,sched_tb,grt_sched_tb,$(sched_checkers_FILES) -f dv/sched/tb.f)
 
+# The small configuration makes some range checks of the harness constant, so their warnings are waived.
+build-sched_formal_sim:
+	@$(call build,sched_formal_sim,grt_sched_formal_sim,-Wno-UNSIGNED -Wno-CMPCONST -Wno-WIDTHEXPAND \
+	  -Wno-WIDTHTRUNC $(sched_checkers_FILES) -f dv/sched_formal/sim.f)
+
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
   $(CHECK) test $(1) --expect '^PASS $(3) seed $(or $(SEED),[0-9]+)( |$$)' --timeout $(TEST_TIMEOUT) -- \
@@ -264,6 +271,9 @@ test-sched_replay_perf.%: build-sched_tb case-trace.%
 
 test-formal_sim.%: build-formal_sim
 	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
+
+test-sched_formal_sim.%: build-sched_formal_sim
+	@$(call run_test,sched_formal_sim.$*,build/sched_formal_sim/grt_sched_formal_sim,$*)
 
 # Elaboration
 elab:
@@ -545,7 +555,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/sched_formal_sim build/sched_formal build/area build/gls build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -557,7 +567,7 @@ COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
 # The scheduler joins coverage once its vector build is in
-coverage_scalar_CHECKS := $(filter-out tbv.% sched.% iq.% wake.%,$(TEST_CHECKS))
+coverage_scalar_CHECKS := $(filter-out tbv.% sched.% iq.% wake.% sched_formal_sim.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
 COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))
@@ -616,11 +626,15 @@ formal:
 	@rm -rf build/results/formal
 	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%) \
 	  formal-reach.walk_reach formal-proof.walk_late
+	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal \
+	  $(SCHED_FORMAL_FAST:%=formal-sched-proof.%) $(SCHED_FORMAL_FAST:%=formal-sched-bug.%)
 	@$(SUMMARY) formal $(SUMMARY_END)
 
 formal-deep:
 	@rm -rf build/results/formal_deep
 	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_GROUPS:%=formal-deep-proof.%) formal-deep-proof.bounded
+	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal_deep \
+	  $(SCHED_FORMAL_DEEP:%=formal-sched-proof.%)
 	@$(SUMMARY) formal_deep $(SUMMARY_END)
 
 formal-proof.%:
@@ -634,6 +648,29 @@ formal-reach.%:
 
 formal-deep-proof.%:
 	@$(CHECK) formal_deep formal.$* --timeout $(FORMAL_DEEP_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
+
+# Formal proofs of the scheduler's small configuration (GRT_SCHED_SMALL), each with a deliberate test bug
+# that must fail it. The bounded proofs of SCHED_FORMAL_FAST take about three minutes each and join make
+# formal. The deeper bounded proofs and the induction proofs run in make formal-deep.
+SCHED_FORMAL_PROPERTIES := track age wb wakeup progress
+SCHED_FORMAL_FAST := $(SCHED_FORMAL_PROPERTIES)
+SCHED_FORMAL_DEEP := $(SCHED_FORMAL_PROPERTIES:%=%_deep) age_induction
+SCHED_FORMAL_JOBS ?= 2
+SCHED_FORMAL_RESULTS ?= formal_sched
+
+formal-sched:
+	@rm -rf build/results/formal_sched
+	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget $(SCHED_FORMAL_FAST:%=formal-sched-proof.%) \
+	  $(SCHED_FORMAL_FAST:%=formal-sched-bug.%)
+	@$(SUMMARY) formal_sched $(SUMMARY_END)
+
+formal-sched-proof.%:
+	@$(CHECK) $(SCHED_FORMAL_RESULTS) formal_sched.$* --timeout $(if $(filter $*,$(SCHED_FORMAL_DEEP)),$(FORMAL_DEEP_TIMEOUT),$(FORMAL_TIMEOUT)) \
+	  -- $(ROOT)/dv/sched_formal/grt_sched_formal.sh proof $*
+
+formal-sched-bug.%:
+	@$(CHECK) $(SCHED_FORMAL_RESULTS) formal_sched.$*.test_bug --timeout $(FORMAL_TIMEOUT) \
+	  -- $(ROOT)/dv/sched_formal/grt_sched_formal.sh bug $*
 
 # Murphi models of the scheduler's replay rules, outside CI
 # Every model runs as written and once per deliberate fault, in a copy under build/model whose Fault
