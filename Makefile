@@ -634,7 +634,7 @@ formal-deep:
 	@rm -rf build/results/formal_deep
 	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_GROUPS:%=formal-deep-proof.%) formal-deep-proof.bounded
 	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal_deep \
-	  $(SCHED_FORMAL_DEEP:%=formal-sched-proof.%)
+	  $(SCHED_FORMAL_DEEP:%=formal-sched-proof.%) formal-sched-bug.age_induction
 	@$(SUMMARY) formal_deep $(SUMMARY_END)
 
 formal-proof.%:
@@ -654,7 +654,7 @@ formal-deep-proof.%:
 # formal. The deeper bounded proofs and the induction proofs run in make formal-deep.
 SCHED_FORMAL_PROPERTIES := track age wb wakeup progress
 SCHED_FORMAL_FAST := $(SCHED_FORMAL_PROPERTIES)
-SCHED_FORMAL_DEEP := $(SCHED_FORMAL_PROPERTIES:%=%_deep) age_induction
+SCHED_FORMAL_DEEP := $(SCHED_FORMAL_PROPERTIES:%=%_deep) $(SCHED_FORMAL_PROPERTIES:%=%_induction)
 SCHED_FORMAL_JOBS ?= 2
 SCHED_FORMAL_RESULTS ?= formal_sched
 

@@ -446,6 +446,7 @@ module grt_sched_formal_harness
 
   watch_state_e   watch_state_q;
   logic           watch_owns_tag;
+  logic           watch_issue_now;
   logic           watch_exec_q;
   logic           watch_written_q;
   logic           watch_expect_q;
@@ -476,7 +477,8 @@ module grt_sched_formal_harness
   logic watch_quiet;
   logic watch_start;
 
-  assign watch_quiet = !watch_owns_tag && !watch_exec_q && !watch_written_q && !watch_expect_q;
+  assign watch_quiet = !watch_owns_tag && !watch_issue_now && !watch_exec_q && !watch_written_q
+      && !watch_expect_q;
   assign watch_start = watch_state_q == WATCH_IDLE && choice_i.watch && dispatch_accept_dp
       && choice_i.watch_slot < 3'(DispatchWidth)
       && dispatch_sched_uop_dp[choice_i.watch_slot].valid;
@@ -507,7 +509,6 @@ module grt_sched_formal_harness
   // Execution of the watched micro-op
   // The countdown runs from the issue output to the writeback slot. A divide waits for its notice
   // and a load for a hit status.
-  logic              watch_issue_now;
   grt_spec_t         watch_issue_spec;
   logic              watch_notice_wait_q;
   logic        [1:0] watch_count_q;
