@@ -657,6 +657,10 @@ SCHED_FORMAL_FAST := $(SCHED_FORMAL_PROPERTIES)
 SCHED_FORMAL_DEEP := $(SCHED_FORMAL_PROPERTIES:%=%_deep) $(SCHED_FORMAL_PROPERTIES:%=%_induction)
 SCHED_FORMAL_JOBS ?= 2
 SCHED_FORMAL_RESULTS ?= formal_sched
+# Only the age matrix is proved by induction. The other induction runs lack the strengthening invariants
+# that tie the harness to the block's state, and that of wb fails its induction step (see doc/formal.rst).
+KNOWN_ISSUES += formal_sched.track_induction formal_sched.wb_induction formal_sched.wakeup_induction \
+  formal_sched.progress_induction
 
 formal-sched:
 	@rm -rf build/results/formal_sched

@@ -15,8 +15,10 @@ case $mode in
 esac
 
 # Name the bug of each property and the assertions that must catch it
-# An induction task shares the bug of its bounded task and runs with it in its own mode.
-case ${check%_induction} in
+# A deeper or induction task shares the bug of its bounded task, and an induction task runs with it
+# in its own mode.
+base=${check%_induction}
+case ${base%_deep} in
   track)
     file=rtl/sched/grt_sched_dispatch.sv
     old='skid_remain_qw[0] = skid_live_qw[0] & ~slot_written_qw;'
@@ -90,7 +92,11 @@ case $mode in
       echo "proof passed to depth $depth"
     fi ;;
   bug)
-    grep -q 'DONE (FAIL, rc=2)' "$log" || { echo "proof did not fail (sby exit $code)"; exit 1; }
+    # An induction proof also fails when only its induction step fails, which SymbiYosys reports as
+    # UNKNOWN.
+    done_line='DONE \(FAIL, rc=2\)'
+    [ "$task" = "$check" ] && done_line='DONE \((FAIL, rc=2|UNKNOWN, rc=4)\)'
+    grep -Eq "$done_line" "$log" || { echo "proof did not fail (sby exit $code)"; exit 1; }
     grep -Eq "failed assertion .*($catch)" "$log" || { echo "bug caught by another assertion"; exit 1; }
     grep -E 'failed assertion' "$log" | head -n 1
     echo "bug caught" ;;

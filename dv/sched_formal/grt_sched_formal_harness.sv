@@ -707,6 +707,22 @@ module grt_sched_formal_harness
   end
 
   `GRT_SCHED_CHECK(a_wb_single, !wb_clash)
+
+`ifdef GRT_SCHED_FORMAL_INDUCTION
+  // A divide that the harness holds is the one in the divider record, with its load bits resolved
+  logic divide_wrong;
+
+  always_comb begin
+    divide_wrong = 1'b0;
+    for (int unsigned i = 0; i < NumDividers; i++) begin
+      divide_wrong |= divide_valid_q[i] && (!u_grt_sched.u_grt_sched_wake.divide_valid_q[i]
+          || u_grt_sched.u_grt_sched_wake.divide_q[i].rob != divide_rob_q[i]
+          || u_grt_sched.u_grt_sched_wake.divide_q[i].source != '0 || divide_spec_q[i] != '0);
+    end
+  end
+
+  `GRT_SCHED_CHECK(l_wb_divide_record, !divide_wrong)
+`endif
 `endif
 
 `ifdef GRT_SCHED_FORMAL_WAKEUP
