@@ -323,3 +323,294 @@ The wall times were measured with ``make formal FORMAL_JOBS=4``, like those of t
      - a restore copies the checkpoint's map over the old tags of the slots after its branch instead of under them
      - ``a_recovered_map`` in cycle 5
      - 70 s
+
+Issue scheduler
+---------------
+
+The scheduler proofs check that ``grt_sched`` keeps every micro-op it takes in exactly one place, orders each queue by age, never gives a writeback port two results in one cycle, sends exactly the confirmed wakeups it owes, and selects a waiting micro-op within a fixed number of cycles.
+They run SymbiYosys on the small configuration ``GRT_SCHED_SMALL``, which changes only two package parameters in ``rtl/sched/grt_sched_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Small
+   * - ``QueueEntries``
+     - 16
+     - 4
+   * - ``FillIds``
+     - 8
+     - 2
+
+Every other size is that of the scalar build: six-wide dispatch with a three-group skid buffer, eight queues with two write ports each, six writeback ports per domain, 12 shadow slots, two dividers, and 8-bit tags and reorder-buffer indices.
+With four entries a queue fills after two cycles of writes, so full queues, a blocked head group and the free-count path of dispatch are reached early in every trace.
+
+Running the scheduler proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run the bounded proofs and their deliberate test bugs with
+
+.. code-block:: sh
+
+   make formal-sched
+
+The same checks are part of ``make formal``, under the names ``formal_sched.<property>`` and ``formal_sched.<property>.test_bug``.
+They run ``SCHED_FORMAL_JOBS`` (2) jobs at a time, each limited to ``FORMAL_TIMEOUT``, and the runs of ``make formal-deep`` to ``FORMAL_DEEP_TIMEOUT``.
+``make formal-deep`` adds the deeper bounded proofs (``formal_sched.<property>_deep``) and the induction runs of every property (``formal_sched.<property>_induction``), of which only ``age_induction`` is a complete proof, together with the test bug of ``age_induction``.
+
+To run one check alone:
+
+.. code-block:: sh
+
+   dv/sched_formal/grt_sched_formal.sh proof track
+   dv/sched_formal/grt_sched_formal.sh proof age_induction
+   dv/sched_formal/grt_sched_formal.sh bug wakeup
+
+The SymbiYosys directory of each run is ``build/sched_formal/<mode>.<check>/sby``, and the console output of a make check is in ``build/logs/formal_sched.<check>.log``.
+
+Scheduler harness
+~~~~~~~~~~~~~~~~~
+
+``dv/sched_formal/grt_sched_formal_harness.sv`` instantiates ``grt_sched`` and forms every input from a free choice (``grt_sched_choice_t``) and the harness's own state.
+A choice that would break a neighbour's rule of ``doc/scheduler.rst`` is turned into a legal one (a source or destination is left invalid, a status or fill is not sent), so the harness needs no assumption beyond reset, which is held in the first cycle only.
+The random simulation drives the same harness, so the rules are checked there by the bound checkers of ``rtl/sched/grt_sched_checkers.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Neighbour
+     - How the harness keeps its rules
+   * - dispatch
+     - A group is presented only in a cycle after ``sched_dispatch_ready_dp`` was high. Its valid slots take consecutive reorder-buffer indices, legal classes, and sources only at the positions and in the domains of the class table.
+   * - rename ready bits and tags
+     - Each domain has eight tags, each free, pending (allocated, no confirmed wakeup yet), ready, or cooling. A destination takes a free tag that no earlier slot of the group takes. A source names a pending or ready tag, and it is presented ready exactly when the tag's confirmed wakeup has left before the presentation cycle and no earlier slot of the group writes it.
+   * - retirement and tag reuse
+     - A ready tag can be retired at any time. A retired tag, and every tag of a micro-op that a redirect or flush drops, cools for three cycles before it is free.
+   * - load pipe
+     - Every load on a load port's issue output that no mask drops gets a status four cycles after its select, hit, miss or retry by choice. A load that a squash dropped may get one too, which the block must ignore.
+   * - memory fills
+     - A fill names only an identifier that a miss status has named in that cycle or earlier and that has not been filled since.
+   * - dividers
+     - A divide on the issue output that no mask or squash drops is held, and its one notice may come from the cycle after the issue output on.
+   * - branch unit and reorder buffer
+     - A redirect or flush names one of the last eight micro-ops handed over that no squash has dropped, and the next group continues after the redirect point or at the flushed micro-op. Both can come in one cycle.
+
+The reorder-buffer window rule is kept only from reset, because the deepest bounded proof hands over at most 66 micro-ops, far fewer than the 256 of the window.
+
+The harness follows one watched micro-op, which the choice picks in the cycle its group is taken.
+It counts the skid-buffer slots and queue entries that hold the watched index and the queue entries that free it, and it follows the watched micro-op from the issue output through its execution: the masks and squashes of each cycle, the notice of a divide and the status of a load, up to its writeback slot.
+
+Scheduler properties
+~~~~~~~~~~~~~~~~~~~~
+
+Each assertion is an immediate assertion for Yosys and a concurrent assertion in the random simulation, written once through the macro ``GRT_SCHED_CHECK``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+     - Statement
+   * - ``track``
+     - ``a_track_one_place``, ``a_track_gone``, ``a_track_once``
+     - From the cycle after its group is taken until it is freed or squashed, the watched micro-op is in exactly one skid-buffer slot or queue entry. After it is freed it is in none, and it is freed at most once.
+   * - ``age``
+     - ``a_age_order``, ``a_age_grant``, ``a_age_program``
+     - Over the valid entries of every queue the age matrix is antisymmetric and transitive, so it is a strict order. The grant is the one request that no older request blocks, and there is a grant whenever there is a request. The matrix agrees with reorder-buffer order, and so the grant is the oldest request in program order.
+   * - ``wb``
+     - ``a_wb_single``
+     - Counting every micro-op on an issue output with a destination and a fixed latency in its writeback slot, and every divider notice in its slot three cycles later, no writeback port of either domain has two results in one cycle. Results that a mask or squash drops later are still counted.
+   * - ``wakeup``
+     - ``a_wakeup_pending``, ``a_wakeup_exact``
+     - A confirmed wakeup names only a pending tag, so never a tag whose owner was squashed in an earlier cycle or whose wakeup has already left, and no two wakeups of one cycle name the same tag. The watched micro-op's wakeup leaves exactly in the cycle two after a writeback slot that no mask, squash or load status dropped, and in no other cycle.
+   * - ``progress``
+     - ``a_progress``
+     - No queue entry requests select for ``QueueEntries`` (4) cycles in a row without being selected. The bound and its reasoning are in ``doc/scheduler.rst`` (Select).
+
+A cancelled micro-op is covered by ``a_wakeup_exact``: its writeback is dropped by the mask, so a wakeup for it fails the check, and the wakeup of its replay must still come.
+
+Scheduler proof depths
+~~~~~~~~~~~~~~~~~~~~~~
+
+Reset is held in cycle 0, so a trace reaches these events at the earliest:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 3
+     - the first group is presented
+   * - 5
+     - the first select, and the broadcast of a single-cycle micro-op
+   * - 8
+     - the first confirmed wakeup, and the broadcast of a load selected in 5
+   * - 9
+     - the status of that load (hit, miss or retry)
+   * - 10
+     - its cancel or confirm mask, which also returns its issued dependents to not issued
+   * - 11
+     - the replay select of the load after a retry, or after a miss whose fill came in cycle 10 or earlier, and the cycle in which the load's own wakeup would have left had the mask not dropped it
+   * - 17
+     - the confirmed wakeup of the replayed load
+
+A bounded proof to depth *d* covers cycles 0 to *d* − 1.
+The solver time grows steeply once selects start in cycle 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Mode, engine
+     - Depth
+     - Reaches
+     - Result
+     - Wall time
+   * - ``formal_sched.track``
+     - bounded, bitwuzla
+     - 6
+     - the first select, and the group written behind it
+     - pass
+     - 204 s
+   * - ``formal_sched.age``
+     - bounded, yices
+     - 7
+     - the first issue output and the frees of the first select
+     - pass
+     - 284 s
+   * - ``formal_sched.wb``
+     - bounded, yices
+     - 10
+     - the writeback slots of every fixed latency after the first selects, and the first load statuses
+     - pass
+     - 116 s
+   * - ``formal_sched.wakeup``
+     - bounded, yices
+     - 8
+     - no confirmed wakeup can leave yet, so only the absence of an early wakeup is checked
+     - pass
+     - 70 s
+   * - ``formal_sched.progress``
+     - bounded, yices
+     - 12
+     - a load's status in cycle 9, its cancel mask in cycle 10 with the cancel of its issued dependents, and the replay select in cycle 11
+     - pass
+     - 108 s
+   * - ``formal_sched.age_induction``
+     - k-induction, yices
+     - 2
+     - every reachable state (``a_age_order``, ``a_age_grant``)
+     - pass
+     - 160 s
+   * - ``formal_sched.wakeup_deep``
+     - bounded, yices
+     - 11
+     - the first confirmed wakeups of every fixed latency
+     - no result, stopped while checking cycle 8
+     - 1,170 s
+   * - ``formal_sched.wb_deep``
+     - bounded, yices
+     - 14
+     - a load's cancel mask in cycle 10 and its replay select in cycle 11
+     - pass
+     - 388 s
+   * - ``formal_sched.wb_induction``
+     - k-induction, yices
+     - 4
+     - see below
+     - induction step fails
+     - 52 s
+   * - ``formal_sched.track_deep``, ``age_deep``, ``progress_deep``
+     - bounded
+     - 8, 9, 14
+     - one to four cycles more than the runs of ``make formal``
+     - not run
+     -
+   * - ``formal_sched.track_induction``, ``wakeup_induction``, ``progress_induction``
+     - k-induction
+     - 4
+     -
+     - not run
+     -
+
+The times were measured with ``make formal-sched`` (two jobs) on a machine shared with other builds, and that of ``age_induction`` with ``grt_sched_formal.sh`` alone.
+
+Scheduler induction proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``age_induction`` proves ``a_age_order`` and ``a_age_grant`` by k-induction with a depth of two, from any state of the block, so the age matrix is a strict order of the valid entries and the grant is the oldest request in every reachable state, at any depth.
+No strengthening invariant is needed, because a pair flop changes only when one of its two entries is written, and a written entry is ordered after every entry that was valid.
+``a_age_program`` is left out of the induction, because it rests on the reorder-buffer window of 256, which the harness keeps only for traces from reset.
+
+``wb`` was tried twice by k-induction with a depth of four (``wb_induction``).
+Without strengthening invariants, the induction step failed in 52 s: from a state that reset cannot reach, the harness's divider held a divide that the divider record of ``grt_sched_wake`` did not, so a notice counted a result that no reservation protected.
+The second attempt adds ``l_wb_divide_record``, which ties the harness's divide to the record with its load bits resolved.
+Its induction step failed on that invariant itself, because in the unreachable start state a queue entry held a vector bit of a load that the next mask does not resolve, so the harness and the record dropped the divide in different cycles.
+``track``, ``wakeup`` and ``progress`` have induction tasks of the same form, which were not run.
+A proof by induction of these properties needs invariants that tie the harness's own state to the block's: the watched micro-op's execution to the issue registers, the divider records and the shadow-slot records, the counted writeback slots to the registered reservations and latency pipelines, the harness's tag states to the delay line, and the reorder-buffer window to every index that the block holds.
+The bound checkers check several of these facts, such as the live shadow slots of every vector and a shadow copy of the delay line, but against reference state of their own, which the harness does not share.
+These tasks are listed in ``KNOWN_ISSUES``.
+
+What the scheduler proofs do not cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``formal_sched.wakeup`` ends before the first confirmed wakeup can leave in cycle 8, so it checks only that none leaves early, and the deeper run did not get past cycle 8. The wakeup properties are checked on real wakeups only by the random simulation.
+* Only ``progress`` and ``wb_deep`` reach a load's cancel mask (cycle 10) and the replay select (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are covered only by the random simulation, and no proof reaches a confirmed wakeup that a cancel drops or the wakeup of a replayed load.
+* The program order of ``a_age_program`` and every property but ``a_age_order`` and ``a_age_grant`` are bounded.
+* The queues have four entries. The progress bound of four cycles holds at this size without condition, while at 16 entries a repeated select of an older entry can lengthen it (see ``doc/scheduler.rst``).
+* The harness never raises a notice for a divide that a mask or squash has dropped, never sends a status for a load that no select issued, and keeps the reorder-buffer window only from reset.
+* Payload values are not checked: a tag, class or vector on the issue output is compared with the watched micro-op only through its reorder-buffer index.
+
+Scheduler random simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/sched_formal/grt_sched_formal_sim.sv`` drives the scheduler harness with random choices in Verilator, in the small configuration, and runs as ``sched_formal_sim.random`` in ``make test`` (20,000 cycles).
+It checks every property of the five proofs as concurrent assertions, and the bound checkers of ``rtl/sched/grt_sched_checkers.f`` check the neighbours' rules and the block's own invariants.
+The stimulus cycles through three phases of 300 cycles: ordinary traffic, few fills and notices so that the queues fill, and frequent redirects and flushes.
+The run fails if it sees fewer than 10,000 micro-ops handed over, 200 cycles with a cancel, 100 misses, 100 fills, 100 notices, 200 squashes, 100 cycles with a full queue, or fewer than 100 watched micro-ops that complete and 100 watched wakeups.
+With the default seed the run hands over 30,054 micro-ops, issues 27,055, sees 1,011 cycles with a cancel, 505 misses, 1,410 squashes and 9,565 cycles with a full queue, and follows 519 watched micro-ops, 430 of which complete.
+Seeds 1 to 40 pass.
+The simulation found a fault of the harness itself, which a bounded proof could not reach: the watch could be handed to a new micro-op in the cycle in which the previous one was on the issue output, so the new one inherited its execution.
+
+Scheduler deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/sched_formal/grt_sched_formal.sh bug <property>`` plants one bug in a copy of ``rtl/sched`` under ``build/sched_formal`` and runs the bounded task ``<property>_bug`` (depth 12), which must fail on an assertion of that property.
+``age_induction`` runs with the bug of ``age`` in induction mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - File
+     - Bug
+     - Caught by
+     - Wall time
+   * - ``track``
+     - ``rtl/sched/grt_sched_dispatch.sv``
+     - the head group of the skid buffer keeps the micro-ops it has written into the queues
+     - ``a_track_one_place`` in cycle 5
+     - 72 s
+   * - ``age``, ``age_induction``
+     - ``rtl/sched/grt_iq_age.sv``
+     - a pair's age bit is written only when its lower-numbered entry is written
+     - ``a_age_order`` in cycle 6, and in the induction step of ``age_induction``
+     - 68 s and 52 s
+   * - ``wb``
+     - ``rtl/sched/grt_sched_wake.sv``
+     - the writeback reservations are not shifted into the next cycle
+     - ``a_wb_single`` in cycle 8
+     - 85 s
+   * - ``wakeup``
+     - ``rtl/sched/grt_sched_wake.sv``
+     - the delay-line stages after the first ignore the squash
+     - ``a_wakeup_pending`` in cycle 8
+     - 68 s
+   * - ``progress``
+     - ``rtl/sched/grt_iq.sv``
+     - the grant goes to the youngest request
+     - ``a_progress`` in cycle 9
+     - 104 s
+
+The ``wakeup`` bug is caught in cycle 8, one cycle beyond the depth of ``formal_sched.wakeup``, which therefore cannot catch it. The bug task runs to depth 12.

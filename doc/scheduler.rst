@@ -415,6 +415,14 @@ An entry written at the end of cycle *c* can be selected from *c* + 1.
 The entry's vector is the union of its source vectors with the masks of the select cycle applied.
 The selected micro-op is on the port's issue output in the next cycle with that vector.
 
+An entry that meets every condition of the select in each cycle from *c* on is selected no later than *c* + ``QueueEntries`` − 1, as long as no older entry of its queue is selected twice in that time.
+In each cycle in which it is not selected, an older entry of its queue is, and that entry is then issued.
+Entries written later are younger, so only the at most ``QueueEntries`` − 1 older entries can win.
+An issued entry competes again only after a cancel returns it to not issued, and its next select comes six cycles after its last one at the earliest.
+A load returns after its mask cycle *s* + 5 and is eligible from *s* + 6, and any other entry loses the ready bit of the source that held the cancelled bit, which comes back only with the broadcast of the replayed load in *s* + 5 or later.
+With at most six entries per queue no older entry can therefore be selected twice within the bound, and the bound of ``QueueEntries`` cycles holds without condition.
+At 16 entries every such repeat selection can add one cycle.
+
 Entry life
 ~~~~~~~~~~
 

@@ -30,7 +30,7 @@ wb: depth 10
 wakeup: mode bmc
 wakeup: depth 8
 progress: mode bmc
-progress: depth 10
+progress: depth 12
 track_bug: mode bmc
 track_bug: depth 12
 age_bug: mode bmc
@@ -50,7 +50,7 @@ wb_deep: depth 14
 wakeup_deep: mode bmc
 wakeup_deep: depth 11
 progress_deep: mode bmc
-progress_deep: depth 12
+progress_deep: depth 14
 age_induction: mode prove
 age_induction: depth 2
 track_induction: mode prove

@@ -191,6 +191,7 @@ Its specification is [doc/scheduler.rst](doc/scheduler.rst).
 `make test` runs the scheduler's top-level tests (`sched.*`), the replay of the integer and FP Spike traces through a simple tag allocator (`sched_replay.*`, `sched_replay_perf.*`) and the unit tests of the issue queue (`iq.*`) and of the wakeup and load-shadow units (`wake.*`).
 `make lint` and `make elab` include the scheduler as the build `sched`, and `make mutants` runs its own table.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
+`make formal-sched` runs the scheduler's bounded formal proofs and their deliberate test bugs, which are also part of `make formal`, and `make test` runs the random simulation of their harness (`sched_formal_sim.random`, see [doc/formal.rst](doc/formal.rst)).
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
@@ -244,6 +245,7 @@ The release has the following limits, each described under known issues:
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. No deliberate fault was planted in a netlist copy to show that `gls.random_mix` can fail. |
 | Scheduler synthesis not measured | `make synth-sched` stopped at its 3,600 s limit inside ABC on a machine shared with other builds, and a second run was stopped unfinished, so the scheduler has no flip-flop count or slack per stage from the flow. Its elaborated design, before optimization, has 13,902 flip-flop bits. |
 | Scheduler vector build and pairing test not built | The scheduler has no vector build yet, and no test connects `grt_rename` and `grt_sched` through `sched_rename_wakeup_dl`. The scheduler's testbench forms its ready bits from that output with its own tag allocator. |
-| Scheduler outside coverage and formal | `make coverage` and `make formal` cover the rename block only. The scheduler joins them once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
+| Scheduler outside coverage | `make coverage` covers the rename block only. The scheduler joins it once its vector build is in. Its unit tests reach every line and branch of `grt_iq`, `grt_sched_wake` and `grt_sched_load` (measured on their own, outside `make coverage`). |
+| Scheduler formal proofs are shallow | `make formal` proves the scheduler's five properties in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) only by bounded model checking, to 6 (`track`), 7 (`age`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. Only `progress` reaches the cancel mask of a load's status (cycle 10) and the replay (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are checked only by the random simulation `sched_formal_sim.random`. Only the age-matrix order and the oldest-request grant are proved unbounded, by k-induction (`formal_sched.age_induction`). The induction step of `wb` failed in two attempts, the first without and the second with one strengthening invariant, and the induction runs of `track`, `wakeup` and `progress`, which have none, were not run. Of the deeper bounded runs of `make formal-deep`, `wb` passed to 14 cycles, `wakeup` was stopped unfinished at cycle 8 after 19 minutes, and those of `track`, `age` and `progress` were not run. These runs are listed in `KNOWN_ISSUES`. See [doc/formal.rst](doc/formal.rst). |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
