@@ -519,8 +519,8 @@ The solver time grows steeply once selects start in cycle 5.
      - k-induction, yices
      - 4
      - see below
-     - induction step fails
-     - 52 s
+     - induction step fails in both attempts
+     - 52 s, 114 s
    * - ``formal_sched.track_deep``, ``age_deep``, ``progress_deep``
      - bounded
      - 8, 9, 14
@@ -534,7 +534,7 @@ The solver time grows steeply once selects start in cycle 5.
      - not run
      -
 
-The times were measured with ``make formal-sched`` (two jobs) on a machine shared with other builds, and that of ``age_induction`` with ``grt_sched_formal.sh`` alone.
+The times are wall times of the make target of each check, with at most two solver jobs at a time on a machine shared with other builds, and that of ``age_induction`` was measured with ``grt_sched_formal.sh`` alone.
 
 Scheduler induction proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -546,7 +546,7 @@ No strengthening invariant is needed, because a pair flop changes only when one 
 ``wb`` was tried twice by k-induction with a depth of four (``wb_induction``).
 Without strengthening invariants, the induction step failed in 52 s: from a state that reset cannot reach, the harness's divider held a divide that the divider record of ``grt_sched_wake`` did not, so a notice counted a result that no reservation protected.
 The second attempt adds ``l_wb_divide_record``, which ties the harness's divide to the record with its load bits resolved.
-Its induction step failed on that invariant itself, because in the unreachable start state a queue entry held a vector bit of a load that the next mask does not resolve, so the harness and the record dropped the divide in different cycles.
+Its induction step failed after 114 s on that invariant itself, because in the unreachable start state a queue entry held a vector bit of a load that the next mask does not resolve, so the harness and the record dropped the divide in different cycles.
 ``track``, ``wakeup`` and ``progress`` have induction tasks of the same form, which were not run.
 A proof by induction of these properties needs invariants that tie the harness's own state to the block's: the watched micro-op's execution to the issue registers, the divider records and the shadow-slot records, the counted writeback slots to the registered reservations and latency pipelines, the harness's tag states to the delay line, and the reorder-buffer window to every index that the block holds.
 The bound checkers check several of these facts, such as the live shadow slots of every vector and a shadow copy of the delay line, but against reference state of their own, which the harness does not share.
