@@ -634,7 +634,7 @@ formal-deep:
 	@rm -rf build/results/formal_deep
 	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_GROUPS:%=formal-deep-proof.%) formal-deep-proof.bounded
 	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal_deep \
-	  $(SCHED_FORMAL_DEEP:%=formal-sched-proof.%) formal-sched-bug.age_induction
+	  $(SCHED_FORMAL_DEEP:%=formal-sched-proof.%) formal-sched-bug.age
 	@$(SUMMARY) formal_deep $(SUMMARY_END)
 
 formal-proof.%:
@@ -650,11 +650,13 @@ formal-deep-proof.%:
 	@$(CHECK) formal_deep formal.$* --timeout $(FORMAL_DEEP_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
 
 # Formal proofs of the scheduler's small configuration (GRT_SCHED_SMALL), each with a deliberate test bug
-# that must fail it. The bounded proofs of SCHED_FORMAL_FAST take about three minutes each and join make
-# formal. The deeper bounded proofs and the induction proofs run in make formal-deep.
+# that must fail it. The proofs of SCHED_FORMAL_FAST take at most about three minutes each and join make
+# formal. The bounded age proof, the deeper bounded proofs and the other induction runs take longer and
+# run in make formal-deep.
 SCHED_FORMAL_PROPERTIES := track age wb wakeup progress
-SCHED_FORMAL_FAST := $(SCHED_FORMAL_PROPERTIES)
-SCHED_FORMAL_DEEP := $(SCHED_FORMAL_PROPERTIES:%=%_deep) $(SCHED_FORMAL_PROPERTIES:%=%_induction)
+SCHED_FORMAL_FAST := track wb wakeup progress age_induction
+SCHED_FORMAL_DEEP := age $(SCHED_FORMAL_PROPERTIES:%=%_deep) track_induction wb_induction wakeup_induction \
+  progress_induction
 SCHED_FORMAL_JOBS ?= 2
 SCHED_FORMAL_RESULTS ?= formal_sched
 # Only the age matrix is proved by induction. The other induction runs lack the strengthening invariants

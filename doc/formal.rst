@@ -349,15 +349,15 @@ With four entries a queue fills after two cycles of writes, so full queues, a bl
 Running the scheduler proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Run the bounded proofs and their deliberate test bugs with
+Run the proofs that take at most about three minutes, and their deliberate test bugs, with
 
 .. code-block:: sh
 
    make formal-sched
 
-The same checks are part of ``make formal``, under the names ``formal_sched.<property>`` and ``formal_sched.<property>.test_bug``.
-They run ``SCHED_FORMAL_JOBS`` (2) jobs at a time, each limited to ``FORMAL_TIMEOUT``, and the runs of ``make formal-deep`` to ``FORMAL_DEEP_TIMEOUT``.
-``make formal-deep`` adds the deeper bounded proofs (``formal_sched.<property>_deep``) and the induction runs of every property (``formal_sched.<property>_induction``), of which only ``age_induction`` is a complete proof, together with the test bug of ``age_induction``.
+These are the bounded proofs of ``track``, ``wb``, ``wakeup`` and ``progress`` and the induction proof ``age_induction``, under the names ``formal_sched.<check>`` and ``formal_sched.<check>.test_bug``, and they are also part of ``make formal``.
+They run ``SCHED_FORMAL_JOBS`` (2) jobs at a time, each limited to ``FORMAL_TIMEOUT``.
+``make formal-deep`` runs the bounded proof of ``age`` (284 s) with its test bug, the deeper bounded proofs (``formal_sched.<property>_deep``) and the induction runs of the other properties (``formal_sched.<property>_induction``), each limited to ``FORMAL_DEEP_TIMEOUT``.
 
 To run one check alone:
 
