@@ -37,6 +37,7 @@ WAKEV_TESTS := random vector
 # Issue queue tests, each on the build of its queue kind
 IQ_TESTS := random random_mem random_fp reset load_timing random_vec random_vmem
 FORMAL_SIM_TESTS := random
+SCHED_FORMAL_SIM_TESTS := random
 # Tests of the issue scheduler's testbench
 SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_hit dir_miss_tree dir_pointer_miss \
   dir_retry dir_fill_status dir_shared_fill dir_redirect_shadow dir_flush_delay dir_full_queue dir_five_loads \
@@ -103,7 +104,8 @@ SLANG := slang -Wextra -Werror $(SLANG_WAIVERS)
 LINT_BUILDS := scalar small checkers vector sched sched_checkers sched_vector sched_vector_checkers
 TEST_CHECKS := $(TB_TESTS:%=tb.%) $(TBV_TESTS:%=tbv.%) $(FREE_TESTS:%=free.%) $(FREE_TESTS:%=free_small.%) \
   $(MVELIM_TESTS:%=mvelim.%) $(BUSY_TESTS:%=busy.%) $(WAKE_TESTS:%=wake.%) $(FORMAL_SIM_TESTS:%=formal_sim.%) \
-  $(WAKEV_TESTS:%=wakev.%) $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%) $(SCHEDV_TESTS:%=schedv.%)
+  $(WAKEV_TESTS:%=wakev.%) $(IQ_TESTS:%=iq.%) $(SCHED_TESTS:%=sched.%) $(SCHEDV_TESTS:%=schedv.%) \
+  $(SCHED_FORMAL_SIM_TESTS:%=sched_formal_sim.%)
 
 # Replay of every program's trace, expanded late so that CASES_INT and CASES_FP can be set anywhere
 REPLAY_CHECKS = $(foreach case,$(CASES_INT) $(CASES_FP),replay.$(case) replay_perf.$(case)) replay_perf.int
@@ -120,11 +122,12 @@ PAIR_CHECKS = $(PAIR_TESTS:%=pair.%) $(foreach case,$(CASES_INT) $(CASES_FP),pai
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
-.PHONY: all ci lint test elab synth mutants coverage formal formal-deep clean
+.PHONY: all ci lint test elab synth mutants coverage formal formal-deep formal-sched clean
 .PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls gls-bug build-gls-bug
 .PHONY: area area-report
 .PHONY: model
-.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-wake_vector build-iq build-formal_sim
+.PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-wake_vector build-iq build-formal_sim \
+  build-sched_formal_sim
 .PHONY: build-sched_tb build-sched_tb_vector build-pair_tb synth-run synth-sched sta sta-check sta-run
 
 all: ci
@@ -242,6 +245,10 @@ build-sched_tb_vector:
 	@$(call build,sched_tb_vector,grt_sched_tb,$(sched_vector_checkers_FILES) -f dv/sched/tb.f)
 build-pair_tb:
 	@$(call build,pair_tb,grt_pair_tb,$(checkers_FILES) $(sched_checkers_FILES) -f dv/pair/pair.f)
+# The small configuration makes some range checks of the harness constant, so their warnings are waived.
+build-sched_formal_sim:
+	@$(call build,sched_formal_sim,grt_sched_formal_sim,-Wno-UNSIGNED -Wno-CMPCONST -Wno-WIDTHEXPAND \
+	  -Wno-WIDTHTRUNC $(sched_checkers_FILES) -f dv/sched_formal/sim.f)
 
 # Tests
 run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
@@ -324,6 +331,9 @@ test-pair.%: build-pair_tb case-trace.%
 
 test-formal_sim.%: build-formal_sim
 	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
+
+test-sched_formal_sim.%: build-sched_formal_sim
+	@$(call run_test,sched_formal_sim.$*,build/sched_formal_sim/grt_sched_formal_sim,$*)
 
 # Elaboration
 elab:
@@ -635,7 +645,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/sched_tb_vector build/pair_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/wake_vector_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/area build/gls build/model
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/sched_tb_vector build/pair_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/wake_vector_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/sched_formal_sim build/sched_formal build/area build/gls build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and
@@ -648,7 +658,7 @@ COVERAGE_MIN := 90
 # Checks whose data each build merges, one line per build
 # The scheduler's scalar build takes its top-level tests and trace replays with the unit tests of
 # its queue and of its wakeup and load units.
-coverage_scalar_CHECKS := $(filter-out tbv.% sched.% schedv.% iq.% wake.% wakev.%,$(TEST_CHECKS))
+coverage_scalar_CHECKS := $(filter-out tbv.% sched.% schedv.% iq.% wake.% wakev.% sched_formal_sim.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
 coverage_sched_CHECKS = $(SCHED_TESTS:%=sched.%) $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(case)) \
   $(IQ_TESTS:%=iq.%) $(WAKE_TESTS:%=wake.%)
@@ -709,11 +719,15 @@ formal:
 	@rm -rf build/results/formal
 	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%) \
 	  formal-reach.walk_reach formal-proof.walk_late
+	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal \
+	  $(SCHED_FORMAL_FAST:%=formal-sched-proof.%) $(SCHED_FORMAL_FAST:%=formal-sched-bug.%)
 	@$(SUMMARY) formal $(SUMMARY_END)
 
 formal-deep:
 	@rm -rf build/results/formal_deep
 	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_GROUPS:%=formal-deep-proof.%) formal-deep-proof.bounded
+	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal_deep \
+	  $(SCHED_FORMAL_DEEP:%=formal-sched-proof.%) formal-sched-bug.age
 	@$(SUMMARY) formal_deep $(SUMMARY_END)
 
 formal-proof.%:
@@ -727,6 +741,36 @@ formal-reach.%:
 
 formal-deep-proof.%:
 	@$(CHECK) formal_deep formal.$* --timeout $(FORMAL_DEEP_TIMEOUT) -- $(ROOT)/dv/formal/grt_formal.sh proof $*
+
+# Formal proofs of the scheduler's small configuration (GRT_SCHED_SMALL), each with a deliberate test bug
+# that must fail it. The proofs of SCHED_FORMAL_FAST take at most about three minutes each and join make
+# formal. The bounded age proof, the deeper bounded proofs and the other induction runs take longer and
+# run in make formal-deep.
+SCHED_FORMAL_PROPERTIES := track age wb wakeup progress
+SCHED_FORMAL_FAST := track wb wakeup progress age_induction
+SCHED_FORMAL_DEEP := age $(SCHED_FORMAL_PROPERTIES:%=%_deep) track_induction wb_induction wakeup_induction \
+  progress_induction
+SCHED_FORMAL_JOBS ?= 2
+SCHED_FORMAL_RESULTS ?= formal_sched
+# Only the age matrix is proved by induction. The other induction runs lack the strengthening invariants
+# that tie the harness to the block's state, and that of wb fails its induction step (see doc/formal.rst).
+# The deeper wakeup proof did not get past cycle 8 in 19 minutes.
+KNOWN_ISSUES += formal_sched.track_induction formal_sched.wb_induction formal_sched.wakeup_induction \
+  formal_sched.progress_induction formal_sched.wakeup_deep
+
+formal-sched:
+	@rm -rf build/results/formal_sched
+	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget $(SCHED_FORMAL_FAST:%=formal-sched-proof.%) \
+	  $(SCHED_FORMAL_FAST:%=formal-sched-bug.%)
+	@$(SUMMARY) formal_sched $(SUMMARY_END)
+
+formal-sched-proof.%:
+	@$(CHECK) $(SCHED_FORMAL_RESULTS) formal_sched.$* --timeout $(if $(filter $*,$(SCHED_FORMAL_DEEP)),$(FORMAL_DEEP_TIMEOUT),$(FORMAL_TIMEOUT)) \
+	  -- $(ROOT)/dv/sched_formal/grt_sched_formal.sh proof $*
+
+formal-sched-bug.%:
+	@$(CHECK) $(SCHED_FORMAL_RESULTS) formal_sched.$*.test_bug --timeout $(FORMAL_TIMEOUT) \
+	  -- $(ROOT)/dv/sched_formal/grt_sched_formal.sh bug $*
 
 # Murphi models of the scheduler's replay rules, outside CI
 # Every model runs as written and once per deliberate fault, in a copy under build/model whose Fault

@@ -215,6 +215,7 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 `make lint` and `make elab` include the scheduler as the builds `sched` and `sched_vector`, and `make mutants` runs its own table.
 `make coverage` merges the `sched.*`, `sched_replay.*`, `iq.*` and `wake.*` checks as the build `sched` and checks the figures of every scheduler unit and the cover points of its test plan, which are bound into `grt_sched` from `rtl/sched/checkers/grt_sched_cover.sv`.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
+`make formal-sched` runs the scheduler's bounded formal proofs and their deliberate test bugs, which are also part of `make formal`, and `make test` runs the random simulation of their harness (`sched_formal_sim.random`, see [doc/formal.rst](doc/formal.rst)).
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
@@ -286,7 +287,7 @@ The release has the following limits, each described under known issues:
 | No vector pairing test | The pairing test runs the scalar builds of both blocks only. No `pairv.*` test over `CASES_VEC` exists. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Indexed vector stores have one vector source in VMEM | An indexed store (`vsoxei`, `vsuxei`) reads both its index and its data register group, but VMEM keeps one vector source (source 2, store data or index). The replay keeps the index and leaves the data out, 768 operands in `vgather`, so the scheduler would not wait for the stored data. An indexed load that keeps elements of its destination has the same limit. |
-| Scheduler outside formal | `make formal` covers the rename block only, and the scheduler joins it once its vector build is in. `make coverage` measures the scheduler's scalar build (`coverage.sched`): its top-level tests and replays reach all 194 line points and 138 branch points of its RTL, and all 24 cover points of its test plan. |
+| Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. Only `progress` reaches the cancel mask of a load's status (cycle 10) and the replay (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are checked only by the random simulation `sched_formal_sim.random`. Only the age-matrix order and the oldest-request grant are proved unbounded, by k-induction (`formal_sched.age_induction`). The induction step of `wb` failed in two attempts, the first without and the second with one strengthening invariant, and the induction runs of `track`, `wakeup` and `progress`, which have none, were not run. Of the deeper bounded runs of `make formal-deep`, `wb` passed to 14 cycles, `wakeup` was stopped unfinished at cycle 8 after 19 minutes, and those of `track`, `age` and `progress` were not run. These runs are listed in `KNOWN_ISSUES`. See [doc/formal.rst](doc/formal.rst). |
 | Package functions outside the coverage figures | Verilator 5.052 puts no line or branch point into a package function, so the snoop, mask and squash rules of `grt_sched_pkg` and the functions of `grt_pkg` are not counted. They run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
