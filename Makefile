@@ -661,9 +661,9 @@ SCHED_FORMAL_JOBS ?= 2
 SCHED_FORMAL_RESULTS ?= formal_sched
 # Only the age matrix is proved by induction. The other induction runs lack the strengthening invariants
 # that tie the harness to the block's state, and that of wb fails its induction step (see doc/formal.rst).
-# The deeper wakeup proof did not get past cycle 8 in 19 minutes.
+# The deeper wakeup, age and progress proofs gave no result in 15 to 19 minutes.
 KNOWN_ISSUES += formal_sched.track_induction formal_sched.wb_induction formal_sched.wakeup_induction \
-  formal_sched.progress_induction formal_sched.wakeup_deep
+  formal_sched.progress_induction formal_sched.wakeup_deep formal_sched.age_deep formal_sched.progress_deep
 
 formal-sched:
 	@rm -rf build/results/formal_sched

@@ -521,10 +521,22 @@ The solver time grows steeply once selects start in cycle 5.
      - see below
      - induction step fails in both attempts
      - 52 s, 114 s
-   * - ``formal_sched.track_deep``, ``age_deep``, ``progress_deep``
-     - bounded
-     - 8, 9, 14
-     - one to four cycles more than the runs of ``make formal``
+   * - ``formal_sched.progress_deep``
+     - bounded, yices
+     - 14
+     - the broadcast of the replayed load in cycle 14 falls just outside
+     - no result, stopped while checking cycle 13
+     - 876 s
+   * - ``formal_sched.age_deep``
+     - bounded, yices
+     - 9
+     - two cycles more than ``age``
+     - no result, stopped while checking cycle 7
+     - 876 s
+   * - ``formal_sched.track_deep``
+     - bounded, bitwuzla
+     - 8
+     - two cycles more than ``track``
      - not run
      -
    * - ``formal_sched.track_induction``, ``wakeup_induction``, ``progress_induction``
@@ -555,7 +567,7 @@ These tasks are listed in ``KNOWN_ISSUES``.
 What the scheduler proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``formal_sched.wakeup`` ends before the first confirmed wakeup can leave in cycle 8, so it checks only that none leaves early, and the deeper run did not get past cycle 8. The wakeup properties are checked on real wakeups only by the random simulation.
+* ``formal_sched.wakeup`` ends before the first confirmed wakeup can leave in cycle 8, so it checks only that none leaves early, and the deeper run did not get past cycle 8 in 19 minutes. The wakeup properties are checked on real wakeups only by the random simulation.
 * Only ``progress`` and ``wb_deep`` reach a load's cancel mask (cycle 10) and the replay select (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are covered only by the random simulation, and no proof reaches a confirmed wakeup that a cancel drops or the wakeup of a replayed load.
 * The program order of ``a_age_program`` and every property but ``a_age_order`` and ``a_age_grant`` are bounded.
 * The queues have four entries. The progress bound of four cycles holds at this size without condition, while at 16 entries a repeated select of an older entry can lengthen it (see ``doc/scheduler.rst``).
