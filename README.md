@@ -63,6 +63,8 @@ Software sees no register of this block, so there is no register header.
 | `dv/grt_coverage.vlt` | coverage exclusions, each with its reason |
 | `dv/gls/` | gate-level testbench of the synthesized netlist, its wrapper and port widths |
 | `dv/formal/` | formal harness, SymbiYosys tasks, proof script and the random simulation of the harness |
+| `dv/sched_formal/` | formal harness of the scheduler at small sizes, its SymbiYosys tasks, proof script and random simulation |
+| `dv/pair/` | pairing testbench of the rename block with the scheduler |
 | `doc/` | specifications (`interface.rst` for the rename block, `scheduler.rst` for the scheduler), design review, replay models, formal proofs and area breakdown |
 | `syn/` | Yosys script for elaboration checks, flow settings (`config.mk`), timing constraints and the static timing script |
 | `scripts/` | check runner and summary, mutant scripts, the Spike trace converter, and the coverage, area and layout report scripts |
@@ -97,7 +99,7 @@ Each copy then starts from the reference objects, and make recompiles only the f
 A fault that adds or removes a member of a module class changes a header that every file includes, so that row recompiles the whole testbench.
 
 `make coverage` merges the coverage data that `make test` writes, for the scalar and vector builds of the rename block and for the scalar build of the scheduler, and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
-`make formal` runs the bounded SymbiYosys proofs of the narrow formal configuration (see [doc/formal.rst](doc/formal.rst)).
+`make formal` runs the bounded SymbiYosys proofs of the rename block's narrow formal configuration and of the scheduler's small configuration, with the deliberate test bug of each proof (see [doc/formal.rst](doc/formal.rst)).
 
 ### Release checks
 
@@ -112,7 +114,7 @@ These targets run outside `make ci`, because each takes from a quarter of an hou
 | `make area` | the area of every unit and structure of the scalar netlist of `make synth` (see [doc/area.rst](doc/area.rst)) |
 | `make formal-deep` | the k-induction groups of the unbounded formal proof, the bounded proof at the depth of a walk after a full window, and the check that no such walk ends earlier |
 
-The whole block is far past what one layout run on ASAP7 can take (216,171 cells), so `make pnr` lays out the scalar build at the small sizes of `GRT_SMALL` (`FLOW_VARIANT=small`): registers 0 to 7 and 16 tags in each domain.
+The whole block is far past what one layout run on ASAP7 can take (196,979 cells in the hierarchical scalar netlist), so `make pnr` lays out the scalar build at the small sizes of `GRT_SMALL` (`FLOW_VARIANT=small`): registers 0 to 7 and 16 tags in each domain.
 Every width of the group, retirement and walk paths is kept, so the S2 path from the elimination decision through allocation to the map and checkpoint writes, the retirement path and the decode handshake each lie inside the one run.
 It uses the same `syn/config.mk` and `syn/grt_rename.sdc` as synthesis, at 3125 ps with the WC and BC corners.
 The flow's reports are in `build/orfs/reports/asap7/grt_rename/small`, its logs in `build/orfs/logs/asap7/grt_rename/small` and the final layout in `build/orfs/results/asap7/grt_rename/small`.
