@@ -151,6 +151,8 @@ module grt_iq_tb
     int                                               stat_squashed_entries;
     int                                               stat_full;
     int                                               stat_resets;
+    int                                               stat_index_wakeups;
+    int                                               stat_index_selects;
 
     function new();
       knobs_default();
@@ -399,6 +401,7 @@ module grt_iq_tb
 `ifdef GRT_VECTOR
         if ((IsVec && s < 4) || (IsVecMem && s >= 2)) uop.src[s].domain = GRT_SCHED_VEC;
         if (IsVec && s == 4) uop.src[s].domain = data_domain;
+        if (IsVecMem && s == 1 && 1'($urandom)) uop.src[s].domain = GRT_SCHED_VEC;
 `endif
         uop.src[s].valid = (s < used) && $urandom_range(99, 0) < 85;
         if (uop.src[s].valid) begin
@@ -715,6 +718,7 @@ module grt_iq_tb
           issue_next.src[s].tag = entry.src[s].tag;
         end
         issue_next.spec = expect_select.spec;
+        if (entry.src[1].valid && entry.src[1].domain == GRT_SCHED_VEC && IsVecMem) stat_index_selects++;
       end
       if (expect_select.valid) stat_selects++;
       if (select_squashed) stat_select_squashed++;
@@ -731,7 +735,13 @@ module grt_iq_tb
           stat_squashed_entries++;
           continue;
         end
-        foreach (entry.src[s]) entry.src[s] = snoop(entry.src[s]);
+        foreach (entry.src[s]) begin
+          model_src_t woken = snoop(entry.src[s]);
+          if (IsVecMem && s == 1 && entry.src[s].domain == GRT_SCHED_VEC && entry.src[s].valid &&
+              !entry.src[s].ready && woken.ready)
+            stat_index_wakeups++;
+          entry.src[s] = woken;
+        end
 
         if (cancelled) begin
           if (entry.issued) stat_cancel_issued++;
@@ -878,6 +888,9 @@ module grt_iq_tb
           test_name, label, stat_hits, stat_misses, stat_filled_early, stat_retries,
           stat_fill_wakes, stat_load_cancelled, stat_stray_results, stat_squashes,
           stat_squashed_entries, stat_resets);
+      if (IsVecMem)
+        $display("[%s] %s vector index sources woken %0d selected %0d", test_name, label, stat_index_wakeups,
+                 stat_index_selects);
     endfunction
 
     // Demand that the run reached the events of its queue kind
@@ -1108,6 +1121,10 @@ module grt_iq_tb
     model.require(model.stat_own_wakeups, "wakeup by a micro-op of this queue");
     if (!IsMem && !IsFp && !IsVec && !IsVecMem) begin
       model.require(model.stat_back_to_back, "single-cycle wakeup chain");
+    end
+    if (IsVecMem) begin
+      model.require(model.stat_index_wakeups, "vector index woken in source 1");
+      model.require(model.stat_index_selects, "select with a vector index in source 1");
     end
   endtask
 
