@@ -45,7 +45,7 @@ SCHED_TESTS := dir_alu_chain dir_mul_alu_wb dir_f2i_wb3 dir_div_notice dir_load_
 # Tests of the scheduler's cover points
 SCHED_TESTS += dir_queues_full
 # Tests of the scheduler's vector build, every scalar test and the vector tests
-SCHEDV_TESTS := $(SCHED_TESTS) random_vector dir_vector_notice random_vector_squash
+SCHEDV_TESTS := $(SCHED_TESTS) random_vector dir_vector_notice random_vector_squash dir_vector_indexed_store
 
 # Known issues, one check name per line with its reason
 KNOWN_ISSUES :=

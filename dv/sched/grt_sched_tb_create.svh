@@ -35,6 +35,7 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
   grt_sched_tb_random_vector random_vector;
   grt_sched_tb_random_vector_squash random_vector_squash;
   grt_sched_tb_dir_vector_notice dir_vector_notice;
+  grt_sched_tb_dir_vector_indexed_store dir_vector_indexed_store;
 `endif
   case (name)
     "random_mix": begin random_mix = new(); return random_mix; end
@@ -71,6 +72,7 @@ function automatic grt_sched_tb_test grt_sched_tb_new_test(string name);
     "random_vector": begin random_vector = new(); return random_vector; end
     "random_vector_squash": begin random_vector_squash = new(); return random_vector_squash; end
     "dir_vector_notice": begin dir_vector_notice = new(); return dir_vector_notice; end
+    "dir_vector_indexed_store": begin dir_vector_indexed_store = new(); return dir_vector_indexed_store; end
 `endif
     default: return null;
   endcase

@@ -11,6 +11,8 @@ class grt_sched_tb_program;
   bit fixed;
   int vector_entries;
   int dropped_sources;
+  int index_sources;
+  int data_sources;
   string path;
   int line_number;
 
@@ -148,9 +150,9 @@ class grt_sched_tb_program;
       GRT_CLASS_VLOAD, GRT_CLASS_VSTORE: begin
         if (inst.op_class == GRT_CLASS_VLOAD) inst.dest = random_dest(GRT_SCHED_VEC);
         inst.src[0] = random_source(GRT_SCHED_INT);
-        if (rng.chance(knobs.stride_rate)) inst.src[1] = random_source(GRT_SCHED_INT);
-        if (inst.op_class == GRT_CLASS_VSTORE || rng.chance(knobs.index_rate))
-          inst.src[2] = random_source(GRT_SCHED_VEC);
+        if (rng.chance(knobs.index_rate)) inst.src[1] = random_source(GRT_SCHED_VEC);
+        else if (rng.chance(knobs.stride_rate)) inst.src[1] = random_source(GRT_SCHED_INT);
+        if (inst.op_class == GRT_CLASS_VSTORE) inst.src[2] = random_source(GRT_SCHED_VEC);
         if (rng.chance(knobs.masked_rate)) inst.src[3] = operand(GRT_SCHED_VEC, 0);
       end
 `endif
@@ -314,6 +316,8 @@ class grt_sched_tb_program;
     if (entries.size() == 0) grt_sched_tb_log::error($sformatf("%s holds no instruction", path));
     grt_sched_tb_log::info($sformatf("loaded %0d micro-ops from %s, %0d of them vector, %0d source operands left out",
                                      entries.size(), path, vector_entries, dropped_sources));
+    grt_sched_tb_log::info($sformatf("vector memory sources: %0d indexes in source 1, %0d data or kept destinations in source 2",
+                                     index_sources, data_sources));
   endfunction
 
   // Vector lines: a micro-op per register of the group, sources placed by the queue's positions
@@ -397,22 +401,36 @@ class grt_sched_tb_program;
     dropped_sources++;
   endfunction
 
+  // Indexed loads and stores, whose first vector source is the index
+  function bit indexed(string mnemonic);
+    return starts(mnemonic, "vlox") || starts(mnemonic, "vlux") || starts(mnemonic, "vsox") || starts(mnemonic, "vsux");
+  endfunction
+
   function grt_sched_tb_inst place_vector(grt_sched_tb_inst line, int part, bit masked, string suffix);
     grt_sched_tb_inst inst;
     grt_sched_tb_operand_t source;
     bit memory;
+    bit index_pending;
     inst = new();
     inst.name = {line.name, suffix};
     inst.op_class = line.op_class;
     inst.dest = group_part(line.dest, part);
     inst.src = '{default: '0};
     memory = line.op_class inside {GRT_CLASS_VLOAD, GRT_CLASS_VSTORE};
+    index_pending = memory && indexed(line.name);
     for (int k = 0; k < TraceSources; k++) begin
       source = group_part(line.src[k], part);
       if (!source.valid) continue;
       if (memory) begin
-        if (is_vector(source)) place(inst, source, 2, 2);
-        else if (source.domain == GRT_SCHED_INT) place(inst, source, 0, 1);
+        // Trace order is base, index, then the store data or a kept destination
+        if (is_vector(source) && index_pending) begin
+          place(inst, source, 1, 1);
+          index_pending = 1'b0;
+          index_sources++;
+        end else if (is_vector(source)) begin
+          place(inst, source, 2, 2);
+          data_sources++;
+        end else if (source.domain == GRT_SCHED_INT) place(inst, source, 0, 1);
         else dropped_sources++;
       end else begin
         if (is_vector(source)) place(inst, source, 0, 2);

@@ -249,6 +249,11 @@ class grt_sched_tb_replay extends grt_sched_tb_test;
   virtual function void build(grt_sched_tb_env env);
     if (knobs.trace_file == "") grt_sched_tb_log::error("replay needs +trace_file=PATH");
   endfunction
+
+  virtual function void finish(grt_sched_tb_env env);
+    check(env.stream.dropped_sources == 0,
+          $sformatf("%0d source operands of the trace have no position", env.stream.dropped_sources));
+  endfunction
 endclass
 
 // Throughput on a trace with every rate at zero
