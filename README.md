@@ -156,10 +156,10 @@ Every figure below was measured on the scalar build by the make target named wit
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 5, 6 and 6 cycles in the narrow formal configuration (`GRT_NARROW`, 5-entry window), which reaches one restore and no walk. A walk after its full window ends in cycle 12 at the earliest (`formal.walk_reach`, `formal.walk_late`). Not met: of the seven k-induction groups of the unbounded proof (`make formal-deep`), `pipeline`, `checkpoints` and `stage2` pass, `maps`, `free_list` and `invariants` did not finish within 45 minutes, and `sharers` has no result | `make formal`, `make formal-deep` |
 | Deliberate test bugs caught | all, at most two waived with a reason | 33 of 34 killed, 1 waived as equivalent | `make mutants` (`mutants.tsv`) |
 | Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 40.1 minutes (2,408 s), 395 passed, 6 failed, on a machine partly shared with other builds. Not met. The six failures were scheduler mutant rows: three that do not build have left the table, one now names the memory-queue test that exercises its line, and two are waived. The new and changed rows were run again alone and are killed | `bash .ci/run` (`make ci`) |
-| Layout at the small sizes: nets routed, router DRC violations | every net, none | 52,695 of 52,695, 0, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
-| Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 11.9 ps (decode handshake) and 564.8 ps, no negative slack, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
-| Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 85.7 ps and 38.7 ps, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
-| Layout at the small sizes: cells, area, utilization | none | 53,866 cells, 5,832 µm², 48.9%, release 1.0, not repeated on the area revision | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: nets routed, router DRC violations | every net, none | 61,714 of 61,714, 0 (release 1.0: 52,695 of 52,695, 0) | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 8.1 ps, from `rob_rename_flush_rt` through the decode handshake to `rename_decode_ready_s1`, and 527.4 ps, no negative slack (release 1.0: 11.9 ps and 564.8 ps) | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 76.1 ps and 33.4 ps (release 1.0: 85.7 ps and 38.7 ps) | `make pnr` (`pnr.report`) |
+| Layout at the small sizes: cells, area, utilization | none | 63,049 cells, 6,885 µm², 49.6% (release 1.0: 53,866 cells, 5,832 µm², 48.9%) | `make pnr` (`pnr.report`) |
 | Netlist from unknown values in Icarus: control outputs known from reset release | every bit, every cycle | known in both runs, with four idle cycles after release and with none, on the hierarchical netlist of the area revision (56 s) | `make JOBS=2 gls` (`gls.reset`) |
 | Deliberate test bug in a copy of the netlist caught by `random_mix` | caught by a check or the watchdog | caught in cycle 5 by the testbench's allocation check (a tag allocated while still named), after a build of 33 min 31 s that peaked at 5.1 GB | `make JOBS=2 gls-bug` (`gls.random_mix.test_bug`) |
 | Netlist passes a top-level test | one test | `random_mix` at full length passes on the Liberty functions of the cells of the area revision's hierarchical netlist, in 24 s after a build of 21 min 14 s that peaked at 5.1 GB | `make JOBS=2 gls` (`gls.random_mix`) |
@@ -253,7 +253,8 @@ Its worst setup slack at WC before placement is 352.5 ps, in S2 (`make sta SYNTH
 [doc/area.rst](doc/area.rst) gives its area by unit and structure beside that of release 1.0 (`make area`, `area.hier`), and lists further savings that are not made.
 The hierarchical vector netlist has 17,263 flip-flop bits and 30,804 µm² of cells, with 317.2 ps of setup slack at WC (`make synth SYNTH_BUILDS=vector`, `synth.vector` and `sta.vector`).
 Its scalar netlist passes both gate-level checks (`make gls`, `gls.reset` and `gls.random_mix`).
-The revision has not yet been laid out (`make pnr`).
+At the small sizes it is laid out with every net routed, no router DRC violation and no negative slack at either corner, the worst being 8.1 ps of setup slack at WC on the decode handshake (`make pnr`, `pnr.report`).
+The small layout has 63,049 cells against 53,866 in release 1.0. Its cells were not broken down by unit, and the savings of the revision lie in structures that scale with the tag count, which the small sizes cut to 16.
 
 ## Release 1.0
 
@@ -275,7 +276,7 @@ The release has the following limits, each described under known issues:
 | Issue | Reason |
 |---|---|
 | No performance figure for the vector build | The vector build runs the same `perf_*` tests as the scalar build, with the vector mix in `perf_redirect` and `perf_walk`, but no vector stream has a throughput target. |
-| Layout only at the small sizes | The full-size block is timed only before placement. The paths that scale with the register count (the 224:1 reads, the tag decoders of the ready bits) are longer at full size than in the layout, where they have 16 tags. Its setup slack at WC is 11.9 ps, on the decode handshake. The last `make pnr` was killed by the out-of-memory handler in detailed routing while other builds shared the machine, and was resumed from global routing with the same settings. The layout figures are those of release 1.0. The area revision has not been laid out: the layout run of release 1.0 started with this work was stopped in detailed routing to free the machine. |
+| Layout only at the small sizes | The full-size block is timed only before placement. The paths that scale with the register count (the 224:1 reads, the tag decoders of the ready bits) are longer at full size than in the layout, where they have 16 tags. Its setup slack at WC is 8.1 ps, on the decode handshake. The layout of the area revision was killed by the out-of-memory handler in detailed routing while other builds shared the machine, and its flow was resumed from global routing with the same settings before `pnr.report` checked the final layout. |
 | Cover point `c_wakeup_alloc` is hit only by a unit test | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The `busy.*` unit tests of `grt_busy` hit it. |
 | Formal proofs are shallow | `make formal` proves its three invariants only by bounded model checking to 5, 6 and 6 cycles from reset, in the narrow formal configuration (`GRT_NARROW`), because the solver time grows steeply with depth. A walk after a full window of that configuration ends in cycle 12 at the earliest, so a bounded proof that contains it needs 13 cycles. The unbounded proof by k-induction of `make formal-deep` adds strengthening invariants and is split into seven groups. `pipeline`, `checkpoints` and `stage2` pass, but `maps`, `free_list` and `invariants` did not finish within 45 minutes each, and `sharers` failed its induction step once on an unreachable S2 group and has no result since the lemma was strengthened. These four groups are listed in `KNOWN_ISSUES` together with the 13-cycle bounded proof. The invariants and every strengthening invariant run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | `make formal` needs a longer time-out under heavy load | Each job took 44 s to 192 s of wall time with four jobs at a load average of about 30, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
