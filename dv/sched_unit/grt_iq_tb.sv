@@ -718,7 +718,9 @@ module grt_iq_tb
           issue_next.src[s].tag = entry.src[s].tag;
         end
         issue_next.spec = expect_select.spec;
+`ifdef GRT_VECTOR
         if (entry.src[1].valid && entry.src[1].domain == GRT_SCHED_VEC && IsVecMem) stat_index_selects++;
+`endif
       end
       if (expect_select.valid) stat_selects++;
       if (select_squashed) stat_select_squashed++;
@@ -737,9 +739,11 @@ module grt_iq_tb
         end
         foreach (entry.src[s]) begin
           model_src_t woken = snoop(entry.src[s]);
+`ifdef GRT_VECTOR
           if (IsVecMem && s == 1 && entry.src[s].domain == GRT_SCHED_VEC && entry.src[s].valid &&
               !entry.src[s].ready && woken.ready)
             stat_index_wakeups++;
+`endif
           entry.src[s] = woken;
         end
 
