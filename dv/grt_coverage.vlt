@@ -20,7 +20,7 @@ coverage_off -file "*/verilated_std.sv"
 // grt_sched_wake: the port tables from result_domain to load_bus_port, which wire the buses
 
 // Scheduler package functions
-// Verilator 5.052 reports their lines unevenly: class_queues, which dispatch calls with the class of
+// Their lines are reported unevenly by the simulator: class_queues, which dispatch calls with the class of
 // every micro-op it writes, reports no hit. The package is left out of the figures, and its rules
 // are checked by the bound checkers and the testbenches.
 coverage_off -file "*rtl/sched/grt_sched_pkg.sv"
