@@ -230,10 +230,10 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 | Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,717 in the hierarchical netlist, with 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
-| Top-level checks of the vector build | every one | 31 of 31 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
+| Top-level checks of the vector build | every one | 32 of 32 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all 30, at most two waived with a reason | 28 of 30 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
-| Line points of the scheduler's RTL covered by its top-level and unit tests, checkers and testbenches excluded | at least 90% in total and per unit | 100% (194/194), 100% in each of `grt_iq`, `grt_iq_age`, `grt_sched_dispatch`, `grt_sched_load` and `grt_sched_wake` (`grt_sched` has no point of its own), and the same from the top-level tests and replays alone | `make coverage` (`coverage.sched`) |
-| Branch points of the scheduler's RTL covered, same tests | at least 90% in total and per unit | 100% (138/138), every unit 100%, and the same from the top-level tests and replays alone | `make coverage` (`coverage.sched`) |
+| Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit | 99.0% (204/206), every unit at least 97.0% (`grt_sched` has no point of its own) | `make coverage` (`coverage.sched`) |
+| Branch points of the scheduler's RTL covered, same tests | at least 90% in total and per unit | 97.3% (146/150), every unit at least 94.8% | `make coverage` (`coverage.sched`) |
 | Cover points of the scheduler's test plan hit | every one, at the top level | 24 of 24 | `make coverage` (`coverage.sched`) |
 
 Both measurement tests count every idle issue slot (one port in one select cycle) by its cause in the testbench's model.
@@ -290,6 +290,6 @@ The release has the following limits, each described under known issues:
 | No vector pairing test | The pairing test runs the scalar builds of both blocks only. No `pairv.*` test over `CASES_VEC` exists. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. Only `progress` reaches the cancel mask of a load's status (cycle 10) and the replay (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are checked only by the random simulation `sched_formal_sim.random`. Only the age-matrix order and the oldest-request grant are proved unbounded, by k-induction (`formal_sched.age_induction`). The induction step of `wb` failed in two attempts, the first without and the second with one strengthening invariant, and the induction runs of `track`, `wakeup` and `progress`, which have none, were not run. Of the deeper bounded runs of `make formal-deep`, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. These runs are listed in `KNOWN_ISSUES`. See [doc/formal.rst](doc/formal.rst). |
-| Package functions outside the coverage figures | Verilator 5.052 puts no line or branch point into a package function, so the snoop, mask and squash rules of `grt_sched_pkg` and the functions of `grt_pkg` are not counted. They run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
+| Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
