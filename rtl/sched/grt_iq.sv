@@ -111,15 +111,12 @@ module grt_iq
   endfunction
 
   // Destination domain of the classes outside the memory queues
-`ifdef GRT_VECTOR
   function automatic grt_sched_domain_e class_dest_domain(grt_sched_class_e op_class);
-    if (op_class inside {GRT_CLASS_VALU, GRT_CLASS_VFMA, GRT_CLASS_VLOAD}) begin
-      return GRT_SCHED_VEC;
-    end
-    return (op_class inside {GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV}) ?
-        GRT_SCHED_FP : GRT_SCHED_INT;
+    return (int'(op_class) < NumClasses) ? grt_sched_domain_e'(ClassDomain[op_class]) :
+        GRT_SCHED_INT;
   endfunction
 
+`ifdef GRT_VECTOR
   // Source domains by queue kind
   // The memory data source, the vector scalar source and the vector memory stride or index take
   // the entry's domain bit.
@@ -131,11 +128,6 @@ module grt_iq
         GRT_SCHED_INT;
   endfunction
 `else
-  function automatic grt_sched_domain_e class_dest_domain(grt_sched_class_e op_class);
-    return (op_class inside {GRT_CLASS_I2F, GRT_CLASS_FMA, GRT_CLASS_F2F, GRT_CLASS_FDIV}) ?
-        GRT_SCHED_FP : GRT_SCHED_INT;
-  endfunction
-
   // Source domains by queue kind, the memory data source taking the entry's data domain
   function automatic grt_sched_domain_e source_domain(int unsigned source, logic domain_bit);
     return (IsFp || (IsMem && source == 1 && domain_bit)) ? GRT_SCHED_FP : GRT_SCHED_INT;
