@@ -594,13 +594,26 @@ module grt_iq
   // ---------------------------------------------------------------------------
   // Free count
 
-  logic [EntryCountBits-1:0] free_count_next;
+  // Count the entries left free by issue and squash first, and take this cycle's writes off
+  // last, because the write valids arrive late through the queue choice of dispatch. Each
+  // accepted write takes a distinct entry that was free in the previous cycle.
+  logic [EntryCountBits-1:0]                     free_kept_qw;
+  logic [     QueueWrites:0][EntryCountBits-1:0] free_after_qw;
+  logic [EntryCountBits-1:0]                     free_count_next;
 
   always_comb begin
-    free_count_next = '0;
+    free_kept_qw = '0;
     for (int unsigned i = 0; i < NumEntries; i++) begin
-      free_count_next += EntryCountBits'(!entry_valid_next[i]);
+      free_kept_qw += EntryCountBits'(!entry_valid_q[i] || entry_squash_ex[i] || entry_release[i]);
     end
+  end
+
+  // Select the count after zero, one or two writes
+  always_comb begin
+    for (int unsigned n = 0; n <= QueueWrites; n++) begin
+      free_after_qw[n] = free_kept_qw - EntryCountBits'(n);
+    end
+    free_count_next = free_after_qw[$countones(write_accept_qw)];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
