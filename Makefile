@@ -374,6 +374,13 @@ sched_FF_LIMIT := 14400
 sched_STA_REPORT := build/sta/grt_sched_sta.rpt
 sched_STA_SCRIPT := syn/grt_sched_sta.tcl
 sched_STA_STAGES := select_loop queue_write arrival delay_line broadcast ports
+# The vector build has no flip-flop budget of its own, so its count is reported without a limit.
+sched_vector_VARIANT := sched_vector
+sched_vector_DESIGN := grt_sched
+sched_vector_FF_LIMIT :=
+sched_vector_STA_REPORT := build/sta/grt_sched_vector_sta.rpt
+sched_vector_STA_SCRIPT := $(sched_STA_SCRIPT)
+sched_vector_STA_STAGES := $(sched_STA_STAGES)
 SYNTH_DESIGN = $(or $($(SYNTH_BUILD)_DESIGN),grt_rename)
 STA_SCRIPT = $(or $($(SYNTH_BUILD)_STA_SCRIPT),syn/grt_sta.tcl)
 STA_STAGES = $(or $($(SYNTH_BUILD)_STA_STAGES),S1 S2 retirement recovery handshake)
@@ -393,8 +400,10 @@ synth:
 	@$(SUBMAKE) -j1 $(SYNTH_BUILDS:%=synth-check.%)
 	@$(SUMMARY) synth $(SUMMARY_END)
 
+SCHED_SYNTH_BUILDS ?= sched sched_vector
+
 synth-sched:
-	@$(SUBMAKE) SYNTH_BUILDS=sched synth
+	@$(SUBMAKE) SYNTH_BUILDS="$(SCHED_SYNTH_BUILDS)" synth
 
 synth-check.%:
 	@$(CHECK) synth synth.$* --timeout 3600 -- $(SUBMAKE) SYNTH_BUILD=$* synth-run
@@ -424,6 +433,7 @@ synth-run:
 	$(ORFS) -j1 synth
 	@bits=$$(awk -v top=$(SYNTH_DESIGN) '$(FF_COUNT)' $(SYNTH_STAT)); \
 	if [ -z "$$bits" ]; then echo "flip-flop bits: not parsed from $(SYNTH_STAT)"; exit 1; fi; \
+	if [ -z "$(FF_LIMIT)" ]; then echo "flip-flop bits: $$bits (no limit)"; exit 0; fi; \
 	echo "flip-flop bits: $$bits (limit $(FF_LIMIT))"; \
 	[ "$$bits" -le $(FF_LIMIT) ]
 

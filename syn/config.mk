@@ -7,11 +7,14 @@ ROOT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 # The flow's base variant is the scalar build, and FLOW_VARIANT=vector selects the vector build.
 # FLOW_VARIANT=small is the layout configuration: the scalar build at the small sizes of
 # GRT_SMALL, which keep every width of the group, retirement and walk paths.
-# FLOW_VARIANT=sched selects the issue scheduler, a design of its own.
+# FLOW_VARIANT=sched selects the issue scheduler, a design of its own, and FLOW_VARIANT=sched_vector
+# its vector build.
 ifeq ($(FLOW_VARIANT),vector)
 FILE_LIST := $(ROOT_DIR)/rtl/grt_vector.f
 else ifeq ($(FLOW_VARIANT),sched)
 FILE_LIST := $(ROOT_DIR)/rtl/sched/grt_sched.f
+else ifeq ($(FLOW_VARIANT),sched_vector)
+FILE_LIST := $(ROOT_DIR)/rtl/sched/grt_sched_vector.f
 else
 FILE_LIST := $(ROOT_DIR)/rtl/grt_scalar.f
 endif
@@ -21,7 +24,7 @@ FILE_LIST_LINES += +define+GRT_SMALL
 endif
 
 # Design
-ifeq ($(FLOW_VARIANT),sched)
+ifneq ($(filter sched sched_vector,$(FLOW_VARIANT)),)
 export DESIGN_NAME = grt_sched
 else
 export DESIGN_NAME = grt_rename
@@ -32,6 +35,11 @@ export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(FILE_LIST
 export SDC_FILE = $(SYN_DIR)/$(DESIGN_NAME).sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# The arrival check of the scheduler's vector build unrolls past the front end's loop limit of 4000
+ifeq ($(FLOW_VARIANT),sched_vector)
+export SYNTH_SLANG_ARGS = --unroll-limit=16000
+endif
 
 # Map for least area, since the clock leaves slack at the slow corner
 export ABC_AREA = 1
