@@ -39,7 +39,7 @@ module grt_iq
   localparam bit IsVecMem = 1'b0;
 `endif
   localparam bit HasDomainBit = IsMem || IsVec || IsVecMem;
-  localparam int unsigned EntrySources = IsVec ? 5 : IsVecMem ? 4 : IsFp ? 3 : 2;
+  localparam int unsigned EntrySources = queue_sources(Port);
   localparam int unsigned NumEntries = QueueEntries;
 
   // Classes this queue takes, in class order

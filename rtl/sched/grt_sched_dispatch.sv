@@ -212,6 +212,8 @@ module grt_sched_dispatch
   end
 
   // Queue writes, with the broadcasts and masks of this cycle
+  // The sources that a queue does not keep are left off its write ports, so that no mux is
+  // built for them. Dispatch must present them invalid.
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
       for (int port = 0; port < QueueWrites; port++) begin
@@ -220,6 +222,11 @@ module grt_sched_dispatch
           if (slot_queue_qw[slot][queue] && slot_port_qw[slot] == port[0]) begin
             dispatch_iq_write_qw[queue][port].valid |= skid_live_qw[0][slot];
             dispatch_iq_write_qw[queue][port].entry |= skid_entry_qw[0][slot];
+          end
+        end
+        for (int source = 0; source < NumSources; source++) begin
+          if (source >= int'(queue_sources(grt_sched_port_e'(queue)))) begin
+            dispatch_iq_write_qw[queue][port].entry.src[source] = '0;
           end
         end
       end

@@ -451,6 +451,15 @@ package grt_sched_pkg;
 
 `endif
 
+  // Sources that each queue keeps
+  function automatic int unsigned queue_sources(grt_sched_port_e port);
+`ifdef GRT_VECTOR
+    if (port == GRT_PORT_V0) return 5;
+    if (port == GRT_PORT_VM0) return 4;
+`endif
+    return (port == GRT_PORT_F0 || port == GRT_PORT_F1) ? 3 : 2;
+  endfunction
+
   // Fixed latency from select to the first dependent select, zero for none or variable
   function automatic int unsigned class_latency(grt_sched_class_e op_class);
     return (int'(op_class) < NumClasses) ? ClassLatency[op_class] : 0;

@@ -46,7 +46,7 @@ module grt_iq_checker
   localparam bit IsVec = 1'b0;
   localparam bit IsVecMem = 1'b0;
 `endif
-  localparam int unsigned EntrySources = IsVec ? 5 : IsVecMem ? 4 : IsFp ? 3 : 2;
+  localparam int unsigned EntrySources = queue_sources(Port);
   localparam int unsigned CountBits = $clog2(Entries + 1);
 
   function automatic logic port_takes(grt_sched_class_e op_class);

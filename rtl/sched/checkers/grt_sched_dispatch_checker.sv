@@ -17,7 +17,8 @@ module grt_sched_dispatch_checker
     input logic             [   SkidGroups-1:0][DispatchWidth-1:0] skid_valid_q,
     input grt_entry_t       [DispatchWidth-1:0]                    skid_head_entry_q,
     input logic             [DispatchWidth-1:0]                    arrival_valid_dp,
-    input logic             [DispatchWidth-1:0]                    slot_written_qw
+    input logic             [DispatchWidth-1:0]                    slot_written_qw,
+    input grt_queue_mask_t  [DispatchWidth-1:0]                    slot_queue_qw
 );
 
   logic        [SkidGroups-1:0] group_busy;
@@ -139,6 +140,25 @@ module grt_sched_dispatch_checker
       skid_valid_q[0][slot] && !slot_written_qw[slot] && !older_waiting && !sched_dispatch_squash_ex.redirect.valid
         && !sched_dispatch_squash_ex.flush.valid |-> !room)
     else $error("head slot %0d waits with room in an eligible queue", slot);
+
+    // Check the sources that the queue writes leave off
+    for (genvar queue = 0; queue < NumQueues; queue++) begin : g_kept
+      for (
+          genvar source = queue_sources(grt_sched_port_e'(queue)); source < NumSources; source++
+      ) begin : g_dropped
+        a_dropped_source_invalid :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          slot_written_qw[slot] && slot_queue_qw[slot][queue]
+            |-> !skid_head_entry_q[slot].src[source].valid)
+        else
+          $error(
+              "head slot %0d: valid source %0d written to queue %0d, which keeps no such source",
+              slot,
+              source,
+              queue
+          );
+      end
+    end
   end
 
 endmodule
@@ -158,5 +178,6 @@ bind grt_sched_dispatch grt_sched_dispatch_checker #(
     .skid_valid_q            (skid_valid_q),
     .skid_head_entry_q       (skid_entry_q[0]),
     .arrival_valid_dp        (arrival_valid_dp),
-    .slot_written_qw         (slot_written_qw)
+    .slot_written_qw         (slot_written_qw),
+    .slot_queue_qw           (slot_queue_qw)
 );
