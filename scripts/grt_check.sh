@@ -23,11 +23,14 @@ done
 log=build/logs/$name.log
 mkdir -p build/logs "build/results/$group"
 
-# Run the command
+# Run the command and take its processor time too, which on a loaded machine is far below its wall time
 start=$SECONDS
-timeout --kill-after=10 "$limit" "$@" > "$log" 2>&1
+TIMEFORMAT='%U %S'
+{ time timeout --kill-after=10 "$limit" "$@" > "$log" 2>&1; } 2> "$log.time"
 code=$?
 elapsed=$((SECONDS - start))
+cpu=$(awk '{ printf "%d", $1 + $2 + 0.5 }' "$log.time")
+rm -f "$log.time"
 
 # Classify the outcome
 if [ $code -eq 124 ] || [ $code -eq 137 ]; then
@@ -50,7 +53,7 @@ echo "$status" > "build/results/$group/$name"
 
 # Report
 case $status in
-  PASS) printf '%-6s %s (%d s)\n' PASS "$name" "$elapsed" ;;
+  PASS) printf '%-6s %s (%d s, %d s CPU)\n' PASS "$name" "$elapsed" "$cpu" ;;
   KNOWN*) printf '%-6s %s (known issue: %s, see %s)\n' KNOWN "$name" "${status#KNOWN }" "$log" ;;
   *) printf '%-6s %s (%s, see %s)\n' FAIL "$name" "${status#FAIL }" "$log" ;;
 esac
