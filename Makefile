@@ -180,9 +180,23 @@ lint-iqv-slang.%:
 
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
-build = mkdir -p build/$(1) build/logs; echo "BUILD  $(1)"; \
-  { $(if $(REUSE),$(call build_reuse,$(1),$(2),$(3)),$(VERILATOR_SIM) $(SIM_FLAGS) $(COVERAGE_FLAGS) --top-module $(2) --Mdir build/$(1) -o $(2) $(3)); } \
-  > build/logs/build.$(1).log 2>&1 || { rm -f build/$(1)/$(2); echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }
+# Verilator only writes the C++, and the compile runs in the job pool of the calling make, so that
+# make -j JOBS bounds every compiler at once. A make without a pool compiles with JOBS jobs.
+sim_compile = $(MAKE) -C build/$(1) -f V$(2).mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
+build = mkdir -p build/$(1) build/logs; echo "BUILD  $(1)"; start=$$(date +%s); \
+  { $(if $(REUSE),$(call build_reuse,$(1),$(2),$(3)),$(subst --binary,--cc --exe --main,$(VERILATOR_SIM)) $(SIM_FLAGS) \
+    $(COVERAGE_FLAGS) --top-module $(2) --Mdir build/$(1) -o $(2) $(3) && $(call sim_compile,$(1),$(2))); } \
+  > build/logs/build.$(1).log 2>&1 && echo "BUILT  $(1) ($$(($$(date +%s) - start)) s)" \
+  || { rm -f build/$(1)/$(2); echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }
+
+# Compile the testbenches through ccache when it is installed, with its cache under build/ so that it
+# needs no home folder. Verilator writes its headers just before the compile and compiles with
+# precompiled headers, so the cache is told to accept fresh headers and precompiled ones.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(ROOT)/build/ccache
+export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,time_macros
+endif
 
 # Mutant builds
 # MUTANT=1 keeps every module in its own files and numbers temporaries per module, so a one-line fault changes
@@ -193,7 +207,7 @@ SIM_FLAGS := $(if $(MUTANT),-fno-inline -fno-dfg --output-groups 0)
 build_reuse = cp -a $(REUSE)/$(1)/. build/$(1) && rm -rf build/$(1).new && \
   $(subst --binary,--cc --exe --main,$(VERILATOR_SIM)) $(SIM_FLAGS) --top-module $(2) --Mdir build/$(1).new -o $(2) $(3) && \
   (cd build/$(1).new && for file in *; do cmp -s $$file ../$(1)/$$file || cp $$file ../$(1)/; done) && \
-  $(MAKE) -C build/$(1) -f V$(2).mk -j $(JOBS)
+  $(call sim_compile,$(1),$(2))
 
 # Build and test rules of a testbench, given its check prefix, build name, folder, top module and sources
 define testbench
