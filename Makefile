@@ -134,10 +134,22 @@ all: ci
 
 # Run every check and count the results
 # Synthesis, layout and the netlist checks are release checks outside CI (make synth, make pnr, make gls).
+# Lint and elaboration run beside the test stage, while its large testbenches build, and their output
+# is shown once coverage is done. The proofs and the mutants run afterwards, each on every core,
+# because beside the replays they would share the cores and push checks towards their time limits.
+# STAGE_START lets the count line of each stage give its wall time, and a stage whose make fails is
+# counted as a failed check, so that a stage that stopped before its checks cannot pass unseen.
+ci_stage = STAGE_START=$$(date +%s) $(SUBMAKE) CONTINUE=1 $(1) \
+  || { status=$$?; mkdir -p build/results/ci; echo "FAIL exit $$status" > build/results/ci/$(lastword $(1)); }
+
 ci:
 	@rm -rf build/results
 	@mkdir -p build/logs
-	@for target in lint test elab coverage formal mutants; do $(SUBMAKE) CONTINUE=1 $$target; done
+	@{ $(call ci_stage,lint); $(call ci_stage,elab); } > build/logs/ci.beside.log 2>&1 & \
+	  $(call ci_stage,test); $(call ci_stage,coverage); \
+	  echo "waiting for lint and elab"; wait; cat build/logs/ci.beside.log
+	@$(call ci_stage,FORMAL_JOBS=$(JOBS) formal)
+	@$(call ci_stage,mutants)
 	@echo
 	@$(SUMMARY)
 
@@ -269,6 +281,12 @@ run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
   $(CHECK) test $(1) --expect '^PASS $(3) seed $(or $(SEED),[0-9]+)( |$$)' --timeout $(TEST_TIMEOUT) -- \
   $(2) +test=$(3) $(if $(SEED),+seed=$(SEED)) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) \
   +verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat
+
+# Start the large testbench builds ahead of every other check, that of the vector build first because
+# its replays are the longest checks, and then those replays, the pairings and the scalar replays
+TEST_FIRST = build-tb_vector build-pair_tb build-tb build-sched_tb build-sched_tb_vector \
+  $(REPLAYV_CHECKS:%=test-%) $(PAIR_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%)
+test: SUBMAKE += $(TEST_FIRST)
 
 test:
 	@rm -rf build/results/test
@@ -739,12 +757,16 @@ FORMAL_DEEP_TIMEOUT ?= 3600
 # the 6 cycles that finish (see doc/formal.rst).
 KNOWN_ISSUES += formal.maps formal.free_list formal.sharers formal.invariants formal.bounded
 
+# Run both blocks' proofs in one pool of FORMAL_JOBS, the scheduler's first and its slowest
+# (FORMAL_SLOW) ahead of those, so that no long proof starts last.
+FORMAL_SLOW := progress wb
+formal_sched_order = $(filter $(FORMAL_SLOW),$(SCHED_FORMAL_FAST)) $(filter-out $(FORMAL_SLOW),$(SCHED_FORMAL_FAST))
+
 formal:
 	@rm -rf build/results/formal
-	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%) \
-	  formal-reach.walk_reach formal-proof.walk_late
-	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal \
-	  $(SCHED_FORMAL_FAST:%=formal-sched-proof.%) $(SCHED_FORMAL_FAST:%=formal-sched-bug.%)
+	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal \
+	  $(foreach check,$(formal_sched_order),formal-sched-proof.$(check) formal-sched-bug.$(check)) \
+	  $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%) formal-reach.walk_reach formal-proof.walk_late
 	@$(SUMMARY) formal $(SUMMARY_END)
 
 formal-deep:

@@ -20,7 +20,13 @@ while IFS= read -r file; do
   esac
 done < <(find "$dir" -type f 2>/dev/null | sort)
 
+# Add the wall time of a stage whose start is given
+took=
+if [ -n "$group" ] && [ -n "${STAGE_START:-}" ]; then
+  took=" in $(($(date +%s) - STAGE_START)) s"
+fi
+
 # Report
 [ $known -eq 0 ] || echo "${label}$known known issues, not counted"
-echo "${label}$passed passed, $failed failed"
+echo "${label}$passed passed, $failed failed$took"
 [ $failed -eq 0 ]

@@ -77,7 +77,13 @@ The test command is
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn and ends with a line `N passed, N failed`.
+It runs `make lint` and `make elab` beside `make test`, then `make coverage`, `make formal` and `make mutants`, and ends with a line `N passed, N failed`.
+Lint and elaboration take little time and run while the large testbenches of `make test` build, and their output follows that of `make coverage`.
+The proofs then run on every core (`FORMAL_JOBS` set to `JOBS`), and the mutants last.
+Each check reports its wall time and its processor time (`PASS   <check> (<wall> s, <processor> s CPU)`), so a check slowed by the load of the machine shows as a wall time well above its processor time.
+The count line of each stage gives the stage's wall time (`<stage>: N passed, N failed in <wall> s`), and `bash .ci/run` lists these times again before the final count.
+A stage whose make stops with an error is counted as a failed check (`ci/<stage>`), so that its missing checks cannot go unseen.
+When ccache is installed, every testbench compiles through it (Verilator's `OBJCACHE`), with the cache in `build/ccache`, so that a build of unchanged C++ (the Verilator runtime of each testbench, or a whole testbench on a kept build folder) is taken from the cache.
 Synthesis and layout are release checks that run outside `make ci`.
 `make synth` synthesizes the scalar and the vector build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on each netlist.
 The scalar build is the flow's base variant and the vector build its `vector` variant, and `make synth SYNTH_BUILDS=vector` runs one build alone.
