@@ -23,6 +23,11 @@ done
 log=build/logs/$name.log
 mkdir -p build/logs "build/results/$group"
 
+# Raise the stack limit to 1 GB where the hard limit allows
+# Yosys once overflowed the default 8 MB stack while it cleaned up the scheduler's formal harness,
+# and the test bug of formal_sched.wakeup failed on that segmentation fault instead of its proof.
+ulimit -S -s 1048576 2> /dev/null || true
+
 # Run the command and take its processor time too, which on a loaded machine is far below its wall time
 start=$SECONDS
 TIMEFORMAT='%U %S'
