@@ -629,8 +629,8 @@ MUTANT_TABLES := dv/mutants/mutants.tsv dv/mutants/sched_mutants.tsv
 
 mutants:
 	@rm -rf build/results/mutants
-	@for table in $(MUTANT_TABLES); do \
-	  MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) REF_JOBS=$(JOBS) $(ROOT)/scripts/grt_mutant_run.sh $$table; done
+	@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) REF_JOBS=$(JOBS) \
+	  $(ROOT)/scripts/grt_mutant_run.sh $(MUTANT_TABLES)
 	@$(SUMMARY) mutants $(SUMMARY_END)
 
 # Spike cases

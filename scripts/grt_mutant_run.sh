@@ -3,15 +3,16 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-table=${1:?usage: grt_mutant_run.sh TABLE [ID]}
-label=$(basename "$table" .tsv)
+usage='usage: grt_mutant_run.sh TABLE... or grt_mutant_run.sh TABLE ID'
+[ $# -ge 1 ] || { echo "$usage" >&2; exit 2; }
 jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
 limit=${MUTANT_TIMEOUT:-300}
 [ "$jobs" -ge 1 ] || jobs=1
 export MUTANT_TIMEOUT=$limit
 mkdir -p build/logs build/results/mutants
 
-ref=build/mutants/$label/ref
+# One unmutated copy serves as the reference of every table
+ref=build/mutants/ref
 
 # Build the testbenches of the named tests from an unmutated copy and run the tests on it
 reference() {
@@ -20,11 +21,17 @@ reference() {
   mkdir -p "$ref"
   cp -r rtl dv "$ref"/
   make -C "$ref" -f "$root/Makefile" --no-print-directory -j "$jobs" JOBS="${REF_JOBS:-2}" \
-    TEST_TIMEOUT="$limit" KNOWN_ISSUES= MUTANT=1 "${@/#/test-}" > build/logs/mutant.$label.reference.log 2>&1
+    TEST_TIMEOUT="$limit" KNOWN_ISSUES= MUTANT=1 "${@/#/test-}" > build/logs/mutant.reference.log 2>&1
+  grep -E '^BUILT ' build/logs/mutant.reference.log
   for test in "$@"; do
     echo "reference $test: $(cat "$ref/build/results/test/$test" 2>/dev/null || echo "no result")"
   done
   export MUTANT_REFERENCE=$root/$ref/build
+}
+
+# Name the test of a row
+row_test() {
+  awk -F'\t' -v id="$2" '$1 == id { print $7 }' "$1"
 }
 
 # Replace the old text once on its line
@@ -48,9 +55,10 @@ with open(path, "w") as source:
 EOF
 }
 
-# Apply one row to a copy of rtl/ and dv/, then build and run its test
+# Apply one row of a table to a copy of rtl/ and dv/, then build and run its test
 run_one() {
-  local id=$1 row file line old new test note dir log status verdict start=$SECONDS
+  local table=$1 id=$2 label row file line old new test note dir log status verdict start=$SECONDS
+  label=$(basename "$table" .tsv)
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   file=$(cut -f2 <<< "$row")
   line=$(cut -f3 <<< "$row")
@@ -92,30 +100,48 @@ run_one() {
     "'$old'" "'$new'" "$test" "${verdict#* }" $((SECONDS - start))
 }
 
-if [ $# -ge 2 ]; then
-  [ -n "${MUTANT_REFERENCE:-}" ] || reference "$(awk -F'\t' -v id="$2" '$1 == id { print $7 }' "$table")"
-  run_one "$2"
+# Run one row alone, with its own reference unless one is given
+if [ $# -eq 2 ] && [[ $2 =~ ^[0-9]+$ ]]; then
+  [ -n "${MUTANT_REFERENCE:-}" ] || reference "$(row_test "$1" "$2")"
+  run_one "$1" "$2"
   exit 0
 fi
 
-# Check the table
-ids=$(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1 }' "$table")
-if [ -z "$ids" ]; then
-  echo "no mutants in $table"
-  exit 0
-fi
-waived=$(awk -F'\t' '$1 ~ /^[0-9]+$/ && $8 ~ /^waived:/' "$table" | wc -l)
-if [ "$waived" -gt 2 ]; then
-  echo "FAIL   $waived waived mutants in $table, at most 2 are allowed"
-  echo "FAIL $waived waived" > build/results/mutants/waivers.$label
-fi
+# Check each table and list its rows
+rows=
+tests=
+for table in "$@"; do
+  label=$(basename "$table" .tsv)
+  ids=$(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1 }' "$table")
+  if [ -z "$ids" ]; then
+    echo "no mutants in $table"
+    continue
+  fi
+  waived=$(awk -F'\t' '$1 ~ /^[0-9]+$/ && $8 ~ /^waived:/' "$table" | wc -l)
+  if [ "$waived" -gt 2 ]; then
+    echo "FAIL   $waived waived mutants in $table, at most 2 are allowed"
+    echo "FAIL $waived waived" > "build/results/mutants/waivers.$label"
+  fi
+  rows+=$(awk -F'\t' -v table="$table" '$1 ~ /^[0-9]+$/ { print table, $1, $7 }' "$table")$'\n'
+  tests+=" $(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $7 }' "$table")"
+done
+[ -n "${rows//$'\n'/}" ] || exit 0
 
-# Run every row in parallel
-reference $(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $7 }' "$table" | sort -u)
-echo "running $(wc -w <<< "$ids") mutants of $table, $jobs at a time"
-xargs -P "$jobs" -I{} "$0" "$table" {} <<< "$ids"
+# Build one reference for every table
+# shellcheck disable=SC2086
+reference $(tr ' ' '\n' <<< "$tests" | sort -u)
 
-# Summarize
-for id in $ids; do
-  cut -d' ' -f2- "build/results/mutants/mutant.$label.$id" 2>/dev/null || echo "no result"
-done | sed 's/, waived:.*/, waived/' | sort | uniq -c | sed 's/^ */mutants: /'
+# Run every row of every table in one pool, those of the large testbenches first
+# A row that changes a module class header rebuilds its whole testbench, and the top-level
+# testbenches take the longest to build and to run, so starting them late would leave a long tail.
+echo "running $(grep -c . <<< "$rows") mutants of $*, $jobs at a time"
+grep . <<< "$rows" | awk '{ print ($3 ~ /^(tb|tbv|sched|schedv|pair)\./ ? 0 : 1), NR, $1, $2 }' | sort -n -k1,1 -k2,2 \
+  | cut -d' ' -f3- | xargs -P "$jobs" -L 1 "$0"
+
+# Summarize each table
+for table in "$@"; do
+  label=$(basename "$table" .tsv)
+  for id in $(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1 }' "$table"); do
+    cut -d' ' -f2- "build/results/mutants/mutant.$label.$id" 2>/dev/null || echo "no result"
+  done | sed 's/, waived:.*/, waived/' | sort | uniq -c | sed "s/^ */$(basename "$table"): /"
+done

@@ -103,9 +103,11 @@ A row passes when a check or the watchdog fails the test, and a build error or a
 The stage first builds and runs an unmutated reference with every module in its own C++ files and with temporaries numbered per module (`MUTANT=1`).
 Each copy then starts from the reference objects, and make recompiles only the files that the fault changed, which is usually one module.
 A fault that adds or removes a member of a module class changes a header that every file includes, so that row recompiles the whole testbench.
+One reference serves both tables, and the rows of both then run in one pool of `MUTANT_JOBS`, those on the top-level testbenches first, because their rebuilds and tests take the longest.
 
 `make coverage` merges the coverage data that `make test` writes, for the scalar and vector builds of the rename block and for the scalar build of the scheduler, and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
 `make formal` runs the bounded SymbiYosys proofs of the rename block's narrow formal configuration and of the scheduler's small configuration, with the deliberate test bug of each proof (see [doc/formal.rst](doc/formal.rst)).
+Both blocks' checks share one pool of `FORMAL_JOBS` (6) jobs, and the scheduler's slowest proofs and test bugs (`progress` and `wb`, 150 s to 200 s of processor time each under `make FORMAL_JOBS=2 formal`) start first, so that no long check starts last.
 
 ### Release checks
 
