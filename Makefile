@@ -139,10 +139,12 @@ all: ci
 # because beside the replays they would share the cores and push checks towards their time limits.
 # STAGE_START lets the count line of each stage give its wall time, and a stage whose make fails is
 # counted as a failed check, so that a stage that stopped before its checks cannot pass unseen.
-ci_stage = STAGE_START=$$(date +%s) $(SUBMAKE) CONTINUE=1 $(1) \
+ci_stage = GRT_CI=1 STAGE_START=$$(date +%s) $(SUBMAKE) CONTINUE=1 $(1) \
   || { status=$$?; mkdir -p build/results/ci; echo "FAIL exit $$status" > build/results/ci/$(lastword $(1)); }
 
+# A stage's make that is given no goal would run ci again, so a nested ci stops at once.
 ci:
+	@if [ -n "$$GRT_CI" ]; then echo "make ci started from within make ci"; exit 1; fi
 	@rm -rf build/results
 	@mkdir -p build/logs
 	@{ $(call ci_stage,lint); $(call ci_stage,elab); } > build/logs/ci.beside.log 2>&1 & \
