@@ -759,8 +759,8 @@ FORMAL_DEEP_TIMEOUT ?= 3600
 # the 6 cycles that finish (see doc/formal.rst).
 KNOWN_ISSUES += formal.maps formal.free_list formal.sharers formal.invariants formal.bounded
 
-# Run both blocks' proofs in one pool of FORMAL_JOBS, the scheduler's first and its slowest
-# (FORMAL_SLOW) ahead of those, so that no long proof starts last.
+# Run both blocks' proofs in one pool of FORMAL_JOBS, the scheduler's first and its slowest of all
+# (FORMAL_SLOW) at the head, so that no long proof starts last.
 FORMAL_SLOW := progress wb
 formal_sched_order = $(filter $(FORMAL_SLOW),$(SCHED_FORMAL_FAST)) $(filter-out $(FORMAL_SLOW),$(SCHED_FORMAL_FAST))
 
