@@ -134,10 +134,24 @@ all: ci
 
 # Run every check and count the results
 # Synthesis, layout and the netlist checks are release checks outside CI (make synth, make pnr, make gls).
+# Lint and elaboration run beside the test stage, while its large testbenches build, and their output
+# is shown once coverage is done. The proofs and the mutants run afterwards, each on every core,
+# because beside the replays they would share the cores and push checks towards their time limits.
+# STAGE_START lets the count line of each stage give its wall time, and a stage whose make fails is
+# counted as a failed check, so that a stage that stopped before its checks cannot pass unseen.
+ci_stage = GRT_CI=1 STAGE_START=$$(date +%s) $(SUBMAKE) CONTINUE=1 $(1) \
+  || { status=$$?; mkdir -p build/results/ci; echo "FAIL exit $$status" > build/results/ci/$(lastword $(1)); }
+
+# A stage's make that is given no goal would run ci again, so a nested ci stops at once.
 ci:
+	@if [ -n "$$GRT_CI" ]; then echo "make ci started from within make ci"; exit 1; fi
 	@rm -rf build/results
 	@mkdir -p build/logs
-	@for target in lint test elab coverage formal mutants; do $(SUBMAKE) CONTINUE=1 $$target; done
+	@{ $(call ci_stage,lint); $(call ci_stage,elab); } > build/logs/ci.beside.log 2>&1 & \
+	  $(call ci_stage,test); $(call ci_stage,coverage); \
+	  echo "waiting for lint and elab"; wait; cat build/logs/ci.beside.log
+	@$(call ci_stage,FORMAL_JOBS=$(JOBS) formal)
+	@$(call ci_stage,mutants)
 	@echo
 	@$(SUMMARY)
 
@@ -180,9 +194,23 @@ lint-iqv-slang.%:
 
 # Testbench builds
 # A failed build removes the binary, so every test of that testbench fails as not built.
-build = mkdir -p build/$(1) build/logs; echo "BUILD  $(1)"; \
-  { $(if $(REUSE),$(call build_reuse,$(1),$(2),$(3)),$(VERILATOR_SIM) $(SIM_FLAGS) $(COVERAGE_FLAGS) --top-module $(2) --Mdir build/$(1) -o $(2) $(3)); } \
-  > build/logs/build.$(1).log 2>&1 || { rm -f build/$(1)/$(2); echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }
+# Verilator only writes the C++, and the compile runs in the job pool of the calling make, so that
+# make -j JOBS bounds every compiler at once. A make without a pool compiles with JOBS jobs.
+sim_compile = $(MAKE) -C build/$(1) -f V$(2).mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
+build = mkdir -p build/$(1) build/logs; echo "BUILD  $(1)"; start=$$(date +%s); \
+  { $(if $(REUSE),$(call build_reuse,$(1),$(2),$(3)),$(subst --binary,--cc --exe --main,$(VERILATOR_SIM)) $(SIM_FLAGS) \
+    $(COVERAGE_FLAGS) --top-module $(2) --Mdir build/$(1) -o $(2) $(3) && $(call sim_compile,$(1),$(2))); } \
+  > build/logs/build.$(1).log 2>&1 && echo "BUILT  $(1) ($$(($$(date +%s) - start)) s)" \
+  || { rm -f build/$(1)/$(2); echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }
+
+# Compile the testbenches through ccache when it is installed, with its cache under build/ so that it
+# needs no home folder. Verilator writes its headers just before the compile and compiles with
+# precompiled headers, so the cache is told to accept fresh headers and precompiled ones.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(ROOT)/build/ccache
+export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,time_macros
+endif
 
 # Mutant builds
 # MUTANT=1 keeps every module in its own files and numbers temporaries per module, so a one-line fault changes
@@ -193,7 +221,7 @@ SIM_FLAGS := $(if $(MUTANT),-fno-inline -fno-dfg --output-groups 0)
 build_reuse = cp -a $(REUSE)/$(1)/. build/$(1) && rm -rf build/$(1).new && \
   $(subst --binary,--cc --exe --main,$(VERILATOR_SIM)) $(SIM_FLAGS) --top-module $(2) --Mdir build/$(1).new -o $(2) $(3) && \
   (cd build/$(1).new && for file in *; do cmp -s $$file ../$(1)/$$file || cp $$file ../$(1)/; done) && \
-  $(MAKE) -C build/$(1) -f V$(2).mk -j $(JOBS)
+  $(call sim_compile,$(1),$(2))
 
 # Build and test rules of a testbench, given its check prefix, build name, folder, top module and sources
 define testbench
@@ -255,6 +283,12 @@ run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
   $(CHECK) test $(1) --expect '^PASS $(3) seed $(or $(SEED),[0-9]+)( |$$)' --timeout $(TEST_TIMEOUT) -- \
   $(2) +test=$(3) $(if $(SEED),+seed=$(SEED)) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) \
   +verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat
+
+# Start the large testbench builds ahead of every other check, that of the vector build first because
+# its replays are the longest checks, and then those replays, the pairings and the scalar replays
+TEST_FIRST = build-tb_vector build-pair_tb build-tb build-sched_tb build-sched_tb_vector \
+  $(REPLAYV_CHECKS:%=test-%) $(PAIR_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%)
+test: SUBMAKE += $(TEST_FIRST)
 
 test:
 	@rm -rf build/results/test
@@ -597,8 +631,8 @@ MUTANT_TABLES := dv/mutants/mutants.tsv dv/mutants/sched_mutants.tsv
 
 mutants:
 	@rm -rf build/results/mutants
-	@for table in $(MUTANT_TABLES); do \
-	  MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) REF_JOBS=$(JOBS) $(ROOT)/scripts/grt_mutant_run.sh $$table; done
+	@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) REF_JOBS=$(JOBS) \
+	  $(ROOT)/scripts/grt_mutant_run.sh $(MUTANT_TABLES)
 	@$(SUMMARY) mutants $(SUMMARY_END)
 
 # Spike cases
@@ -725,12 +759,16 @@ FORMAL_DEEP_TIMEOUT ?= 3600
 # the 6 cycles that finish (see doc/formal.rst).
 KNOWN_ISSUES += formal.maps formal.free_list formal.sharers formal.invariants formal.bounded
 
+# Run both blocks' proofs in one pool of FORMAL_JOBS, the scheduler's first and its slowest of all
+# (FORMAL_SLOW) at the head, so that no long proof starts last.
+FORMAL_SLOW := progress wb
+formal_sched_order = $(filter $(FORMAL_SLOW),$(SCHED_FORMAL_FAST)) $(filter-out $(FORMAL_SLOW),$(SCHED_FORMAL_FAST))
+
 formal:
 	@rm -rf build/results/formal
-	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%) \
-	  formal-reach.walk_reach formal-proof.walk_late
-	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal \
-	  $(SCHED_FORMAL_FAST:%=formal-sched-proof.%) $(SCHED_FORMAL_FAST:%=formal-sched-bug.%)
+	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal \
+	  $(foreach check,$(formal_sched_order),formal-sched-proof.$(check) formal-sched-bug.$(check)) \
+	  $(FORMAL_PROOFS:%=formal-proof.%) $(FORMAL_PROOFS:%=formal-bug.%) formal-reach.walk_reach formal-proof.walk_late
 	@$(SUMMARY) formal $(SUMMARY_END)
 
 formal-deep:

@@ -77,7 +77,13 @@ The test command is
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn and ends with a line `N passed, N failed`.
+It runs `make lint` and `make elab` beside `make test`, then `make coverage`, `make formal` and `make mutants`, and ends with a line `N passed, N failed`.
+Lint and elaboration take little time and run while the large testbenches of `make test` build, and their output follows that of `make coverage`.
+The proofs then run on every core (`FORMAL_JOBS` set to `JOBS`), and the mutants last.
+Each check reports its wall time and its processor time (`PASS   <check> (<wall> s, <processor> s CPU)`), so a check slowed by the load of the machine shows as a wall time well above its processor time.
+The count line of each stage gives the stage's wall time (`<stage>: N passed, N failed in <wall> s`), and `bash .ci/run` lists these times again before the final count.
+A stage whose make stops with an error is counted as a failed check (`ci/<stage>`), so that its missing checks cannot go unseen.
+When ccache is installed, every testbench compiles through it (Verilator's `OBJCACHE`), with the cache in `build/ccache`, so that a build of unchanged C++ (the Verilator runtime of each testbench, or a whole testbench on a kept build folder) is taken from the cache.
 Synthesis and layout are release checks that run outside `make ci`.
 `make synth` synthesizes the scalar and the vector build for ASAP7 with the synthesis step of the OpenROAD flow scripts (`syn/config.mk`, work folders in `build/orfs/`) and then runs static timing on each netlist.
 The scalar build is the flow's base variant and the vector build its `vector` variant, and `make synth SYNTH_BUILDS=vector` runs one build alone.
@@ -97,9 +103,11 @@ A row passes when a check or the watchdog fails the test, and a build error or a
 The stage first builds and runs an unmutated reference with every module in its own C++ files and with temporaries numbered per module (`MUTANT=1`).
 Each copy then starts from the reference objects, and make recompiles only the files that the fault changed, which is usually one module.
 A fault that adds or removes a member of a module class changes a header that every file includes, so that row recompiles the whole testbench.
+One reference serves both tables, and the rows of both then run in one pool of `MUTANT_JOBS`, those on the top-level testbenches first, because their rebuilds and tests take the longest.
 
 `make coverage` merges the coverage data that `make test` writes, for the scalar and vector builds of the rename block and for the scalar build of the scheduler, and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
 `make formal` runs the bounded SymbiYosys proofs of the rename block's narrow formal configuration and of the scheduler's small configuration, with the deliberate test bug of each proof (see [doc/formal.rst](doc/formal.rst)).
+Both blocks' checks share one pool of `FORMAL_JOBS` (6) jobs, and the scheduler's slowest proofs and test bugs (`progress` and `wb`, 150 s to 200 s of processor time each under `make FORMAL_JOBS=2 formal`) start first, so that no long check starts last.
 
 ### Release checks
 
@@ -155,7 +163,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 5, 6 and 6 cycles in the narrow formal configuration (`GRT_NARROW`, 5-entry window), which reaches one restore and no walk. A walk after its full window ends in cycle 12 at the earliest (`formal.walk_reach`, `formal.walk_late`). Not met: of the seven k-induction groups of the unbounded proof (`make formal-deep`), `pipeline`, `checkpoints` and `stage2` pass, `maps`, `free_list` and `invariants` did not finish within 45 minutes, and `sharers` has no result | `make formal`, `make formal-deep` |
 | Deliberate test bugs caught | all, at most two waived with a reason | 33 of 34 killed, 1 waived as equivalent | `make mutants` (`mutants.tsv`) |
-| Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 40.1 minutes (2,408 s), 395 passed, 6 failed, on a machine partly shared with other builds. Not met. The six failures were scheduler mutant rows: three that do not build have left the table, one now names the memory-queue test that exercises its line, and two are waived. The new and changed rows were run again alone and are killed | `bash .ci/run` (`make ci`) |
+| Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 40.1 minutes (2,408 s), 395 passed, 6 failed, on a machine partly shared with other builds. Not met. The six failures were scheduler mutant rows: three that do not build have left the table, one now names the memory-queue test that exercises its line, and two are waived. The new and changed rows were run again alone and are killed. The stages have since been rearranged (lint and elaboration beside the tests, the proofs of both blocks in one pool on every core, one mutant reference and pool for both tables), and the whole run has not been timed again, so this target is unconfirmed | `bash .ci/run` (`make ci`) |
 | Layout at the small sizes: nets routed, router DRC violations | every net, none | 61,714 of 61,714, 0 (release 1.0: 52,695 of 52,695, 0) | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 8.1 ps, from `rob_rename_flush_rt` through the decode handshake to `rename_decode_ready_s1`, and 527.4 ps, no negative slack (release 1.0: 11.9 ps and 564.8 ps) | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 76.1 ps and 33.4 ps (release 1.0: 85.7 ps and 38.7 ps) | `make pnr` (`pnr.report`) |
