@@ -6,7 +6,8 @@ JOBS ?= $(NPROC)
 MUTANT_JOBS ?= $(JOBS)
 # Empty runs every test on its own fixed seed
 SEED ?=
-TEST_TIMEOUT ?= 600
+# The longest vector trace replay took 595 s beside the rest of the test stage on 8 cores
+TEST_TIMEOUT ?= 1200
 MUTANT_TIMEOUT ?= 300
 REPLAY_MIN := 5.7
 
