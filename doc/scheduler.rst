@@ -389,7 +389,8 @@ The rest of the group is written in the next cycle, and the next group starts on
 On a queue's write ports, port 0 carries the older micro-op.
 
 The choice among eligible queues is free, and tests check only that it is legal.
-The design first prefers a queue that no older micro-op took in the same cycle, and among those the one that had the most free entries in the previous cycle.
+The design first prefers a queue that no older micro-op took in the same cycle, so that a group spreads over its queues.
+Among those it takes the class's queue that had the most free entries in the previous cycle if that queue is one of them, and otherwise the lowest-numbered one.
 
 Issue queues
 ------------

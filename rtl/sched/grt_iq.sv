@@ -194,8 +194,11 @@ module grt_iq
   logic             [    NumEntries-1:0]                 entry_write_first_qw;
   logic             [    NumEntries-1:0]                 entry_write_second_qw;
   logic             [    NumEntries-1:0]                 entry_write_qw;
+  logic             [    NumEntries-1:0]                 entry_accept_qw;
 
   // Drop writes of squashed micro-ops
+  // Only the entry valid bits and the free count wait for this check. The payload of a dropped
+  // write still lands in its free entry, which stays free.
   always_comb begin
     for (int unsigned k = 0; k < QueueWrites; k++) begin
       write_accept_qw[k] = dispatch_iq_write_qw[k].valid &&
@@ -248,17 +251,18 @@ module grt_iq
     end
   end
 
-  assign entry_write_first_qw  = {NumEntries{write_accept_qw[0]}} & entry_first_free_qw;
-  assign entry_write_second_qw = {NumEntries{write_accept_qw[1]}} & entry_last_free_qw;
+  assign entry_write_first_qw  = {NumEntries{dispatch_iq_write_qw[0].valid}} & entry_first_free_qw;
+  assign entry_write_second_qw = {NumEntries{dispatch_iq_write_qw[1].valid}} & entry_last_free_qw;
   assign entry_write_qw        = entry_write_first_qw | entry_write_second_qw;
+  assign entry_accept_qw       = ({NumEntries{write_accept_qw[0]}} & entry_first_free_qw) |
+      ({NumEntries{write_accept_qw[1]}} & entry_last_free_qw);
 
   grt_iq_age #(
       .Entries(NumEntries)
   ) u_grt_iq_age (
-      .clk_i                 (clk_i),
-      .iq_age_write_first_qw (entry_write_first_qw),
-      .iq_age_write_second_qw(entry_write_second_qw),
-      .age_iq_older_qw       (entry_older_qw)
+      .clk_i          (clk_i),
+      .iq_age_free_qw (entry_free_qw),
+      .age_iq_older_qw(entry_older_qw)
   );
 
   // ---------------------------------------------------------------------------
@@ -449,7 +453,7 @@ module grt_iq
   // cancelled load.
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
-      entry_valid_next[i] = entry_write_qw[i] ||
+      entry_valid_next[i] = entry_accept_qw[i] ||
           (entry_valid_q[i] && !entry_squash_ex[i] && !entry_release[i]);
 
       entry_issued_next[i] = entry_issued_q[i];

@@ -4,8 +4,7 @@ module grt_iq_age #(
     parameter int unsigned Entries = 16
 ) (
     input  logic                            clk_i,
-    input  logic [Entries-1:0]              iq_age_write_first_qw,
-    input  logic [Entries-1:0]              iq_age_write_second_qw,
+    input  logic [Entries-1:0]              iq_age_free_qw,
     output logic [Entries-1:0][Entries-1:0] age_iq_older_qw
 );
 
@@ -23,11 +22,12 @@ module grt_iq_age #(
         logic pair_enable;
         logic pair_older_next;
 
-        // Order a new entry after every held entry, and port 0 before port 1
-        assign pair_enable = iq_age_write_first_qw[row] || iq_age_write_second_qw[row] ||
-            iq_age_write_first_qw[col] || iq_age_write_second_qw[col];
-        assign pair_older_next = !(iq_age_write_first_qw[row] || iq_age_write_second_qw[row]) ||
-            (iq_age_write_first_qw[row] && iq_age_write_second_qw[col]);
+        // Order every free entry after every held entry, and a lower free entry first
+        // The bits of a free entry are set each cycle whether it is written or not, so that the
+        // late write valids never reach the matrix. Port 0 writes the lowest free entry and
+        // port 1 the highest, so two writes of one cycle come out in port order.
+        assign pair_enable = iq_age_free_qw[row] || iq_age_free_qw[col];
+        assign pair_older_next = !iq_age_free_qw[row] || iq_age_free_qw[col];
 
         // Age bits of a free entry are never read, so they carry no reset
         always_ff @(posedge clk_i) begin

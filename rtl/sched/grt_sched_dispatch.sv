@@ -49,6 +49,26 @@ module grt_sched_dispatch
     return queues & (~queues + 1'b1);
   endfunction
 
+  // Queues that some class may take both of, the only ones that compete for a micro-op
+  typedef logic [NumQueues-1:0][NumQueues-1:0] queue_pairs_t;
+
+  function automatic queue_pairs_t class_shared();
+    queue_pairs_t    pairs;
+    grt_queue_mask_t queues;
+    pairs = '0;
+    for (int op_class = 0; op_class < NumClasses; op_class++) begin
+      queues = class_queues(grt_sched_class_e'(op_class));
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        for (int other = 0; other < NumQueues; other++) begin
+          if (queues[queue] && queues[other]) pairs[queue][other] = 1'b1;
+        end
+      end
+    end
+    return pairs;
+  endfunction
+
+  localparam queue_pairs_t SameGroup = class_shared();
+
   logic                          dispatch_ready_q;
   logic                          reset_done_q;
   skid_count_t                   skid_count_q;
@@ -144,38 +164,30 @@ module grt_sched_dispatch
   end
 
   // Queue choice of the head group in slot order
-  // A queue's use in this cycle is kept as a thermometer of taken write ports, so each slot
-  // needs only a few gates to see whether a queue still has an entry and a port. A queue
-  // that no earlier slot took is chosen first, so a group spreads over its queues.
-  grt_queue_mask_t queue_room_one;
-  grt_queue_mask_t queue_room_two;
-  grt_queue_mask_t [DispatchWidth-1:0] slot_queue_qw;
-  slot_mask_t slot_port_qw;
+  // Each queue keeps two bits through the slots, first when it can still take its port 0 write
+  // and second when it can take its port 1 write. Picks only compete within a queue group, so
+  // each group forms a short chain of its own. A micro-op takes the first open port, preferring
+  // a queue that no older micro-op took, then the preferred queue, then the lowest.
+  grt_queue_mask_t [DispatchWidth-1:0] slot_first_qw;
+  grt_queue_mask_t [DispatchWidth-1:0] slot_second_qw;
+  slot_mask_t slot_fail_qw;
   slot_mask_t slot_written_qw;
 
   always_comb begin
+    grt_queue_mask_t first_open;
+    grt_queue_mask_t second_open;
+    grt_queue_mask_t room_two;
     for (int queue = 0; queue < NumQueues; queue++) begin
-      queue_room_one[queue] = iq_dispatch_free_qw[queue] != '0;
-      queue_room_two[queue] = iq_dispatch_free_qw[queue] > grt_entry_count_t'(1);
+      first_open[queue] = iq_dispatch_free_qw[queue] != '0;
+      room_two[queue]   = iq_dispatch_free_qw[queue] > grt_entry_count_t'(1);
     end
-  end
-
-  always_comb begin
-    grt_queue_mask_t taken_one;
-    grt_queue_mask_t taken_two;
-    logic            blocked;
-    taken_one = '0;
-    taken_two = '0;
-    blocked   = 1'b0;
+    second_open = '0;
     for (int slot = 0; slot < DispatchWidth; slot++) begin
       grt_sched_class_e op_class;
-      grt_queue_mask_t  open;
-      grt_queue_mask_t  fresh;
+      grt_queue_mask_t  eligible;
       grt_queue_mask_t  prefer;
-      grt_queue_mask_t  pick;
       op_class = skid_entry_q[0][slot].op_class;
-      open = class_queues(op_class) &
-          ((queue_room_one & ~taken_one) | (queue_room_two & taken_one & ~taken_two));
+      eligible = skid_valid_q[0][slot] ? class_queues(op_class) : '0;
       case (op_class)
         GRT_CLASS_ALU:    prefer = alu_prefer_q;
         GRT_CLASS_BRANCH: prefer = branch_prefer_q;
@@ -184,43 +196,63 @@ module grt_sched_dispatch
         GRT_CLASS_FMA:    prefer = fp_prefer_q;
         default:          prefer = class_queues(op_class);
       endcase
-      fresh = open & ~taken_one;
-      if ((fresh & prefer) != '0) begin
-        pick = fresh & prefer;
-      end else if (fresh != '0) begin
-        pick = lowest_queue(fresh);
-      end else if ((open & prefer) != '0) begin
-        pick = open & prefer;
-      end else begin
-        pick = lowest_queue(open);
-      end
-      slot_queue_qw[slot] = '0;
-      slot_port_qw[slot] = 1'b0;
-      slot_written_qw[slot] = 1'b0;
-      if (skid_valid_q[0][slot] && !blocked) begin
-        if (open == '0) begin
-          blocked = 1'b1;
-        end else begin
-          slot_queue_qw[slot] = pick;
-          slot_port_qw[slot] = (pick & taken_one) != '0;
-          slot_written_qw[slot] = 1'b1;
-          taken_two |= pick & taken_one;
-          taken_one |= pick;
+
+      // Pick the best open port of the slot's group
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        logic any_first;
+        logic beaten_first;
+        logic beaten_second;
+        any_first = 1'b0;
+        beaten_first = 1'b0;
+        beaten_second = 1'b0;
+        for (int other = 0; other < NumQueues; other++) begin
+          if (SameGroup[queue][other]) begin
+            any_first |= eligible[other] && first_open[other];
+            if (other != queue) begin
+              logic better;
+              better = prefer[other] || (!prefer[queue] && other < queue);
+              beaten_first |= eligible[other] && first_open[other] && better;
+              beaten_second |= eligible[other] && second_open[other] && better;
+            end
+          end
         end
+        slot_first_qw[slot][queue] = eligible[queue] && first_open[queue] && !beaten_first;
+        slot_second_qw[slot][queue] = eligible[queue] && second_open[queue] && !any_first &&
+            !beaten_second;
       end
+      slot_fail_qw[slot] = skid_valid_q[0][slot] &&
+          (eligible & (first_open | second_open)) == '0;
+
+      // Close the ports taken
+      // The picks assume that no older slot failed, because a failed slot blocks every younger one.
+      second_open = (second_open & ~slot_second_qw[slot]) | (slot_first_qw[slot] & room_two);
+      first_open  = first_open & ~slot_first_qw[slot];
+    end
+  end
+
+  // Write the slots ahead of the first one that found no queue
+  always_comb begin
+    logic blocked;
+    blocked = 1'b0;
+    for (int slot = 0; slot < DispatchWidth; slot++) begin
+      blocked |= slot_fail_qw[slot];
+      slot_written_qw[slot] = skid_valid_q[0][slot] && !blocked;
     end
   end
 
   // Queue writes, with the broadcasts and masks of this cycle
-  // The sources that a queue does not keep are left off its write ports, so that no mux is
-  // built for them. Dispatch must present them invalid.
+  // Each port of a queue has at most one slot picking it, so the payload is selected by the
+  // pick alone and only the valid waits for the blocking of older slots. The sources that a
+  // queue does not keep are left off its write ports, so that no mux is built for them.
+  // Dispatch must present them invalid.
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
       for (int port = 0; port < QueueWrites; port++) begin
         dispatch_iq_write_qw[queue][port] = '0;
         for (int slot = 0; slot < DispatchWidth; slot++) begin
-          if (slot_queue_qw[slot][queue] && slot_port_qw[slot] == port[0]) begin
-            dispatch_iq_write_qw[queue][port].valid |= skid_live_qw[0][slot];
+          if (port == 0 ? slot_first_qw[slot][queue] : slot_second_qw[slot][queue]) begin
+            dispatch_iq_write_qw[queue][port].valid |= slot_written_qw[slot] &&
+                skid_live_qw[0][slot];
             dispatch_iq_write_qw[queue][port].entry |= skid_entry_qw[0][slot];
           end
         end

@@ -179,5 +179,5 @@ bind grt_sched_dispatch grt_sched_dispatch_checker #(
     .skid_head_entry_q       (skid_entry_q[0]),
     .arrival_valid_dp        (arrival_valid_dp),
     .slot_written_qw         (slot_written_qw),
-    .slot_queue_qw           (slot_queue_qw)
+    .slot_queue_qw           (slot_first_qw | slot_second_qw)
 );
