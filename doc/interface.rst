@@ -315,6 +315,8 @@ The branch unit must resolve every branch that holds a checkpoint, correctly or 
 A redirect is always for the oldest branch known to be mispredicted among the live micro-ops when it is sent.
 An older branch can redirect later, also during a walk started by a younger one.
 After cycle *r* of a redirect or flush, the branch unit sends no resolution or redirect for a squashed micro-op, and execution sends no wakeup for a squashed micro-op.
+The wakeup of a tag must arrive no later than the cycle in which its micro-op retires.
+A wakeup in the retirement cycle is still taken, but a later one is not, because the tag may be freed by a younger writer of the same register and allocated again.
 The reorder buffer presents no retirement between a flush and the retirement of a micro-op renamed after it.
 
 Walk recovery
