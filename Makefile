@@ -124,6 +124,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep formal-sched clean
 .PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls gls-bug build-gls-bug
+.PHONY: gls-sched gls-sched-reset gls-sched-test build-gls-sched gls-sched-bug build-gls-sched-bug
 .PHONY: area area-report
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-wake_vector build-iq build-formal_sim \
@@ -522,8 +523,8 @@ sta-run:
 	    if (!done || n != $(words $(STA_STAGES)) || !overall) { print "timing summary incomplete in $(STA_REPORT)"; exit 1 } \
 	    if (bad) { print "negative setup slack at WC, see $(STA_REPORT)"; exit 1 } }' $(STA_REPORT)
 
-# Gate-level checks of the synthesized scalar netlist, outside CI
-# The reset check runs the netlist in Icarus on the cell models of the flow, with every flop at X.
+# Gate-level checks of the synthesized netlists, outside CI
+# The reset check runs a netlist in Icarus on the cell models of the flow, with every flop at X.
 # The top-level test runs it in Verilator behind the typed wrapper of dv/gls, without the bound
 # checkers, which read RTL internals. Verilator cannot build the netlist on the cell models within
 # the memory and time of this machine (see dv/README.rst), so Yosys first flattens it onto the
@@ -532,65 +533,107 @@ GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
 GLS_LIBERTY = $(foreach group,AO INVBUF OA SEQ SIMPLE, \
   $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib*))
-GLS_TEST := random_mix
 GLS_TEST_TIMEOUT ?= 1800
 GLS_VERILATOR := verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
   -j $(JOBS) rtl/grt_lint.vlt
 
-gls:
-	@rm -rf build/results/gls
-	@test -s $(SCALAR_NETLIST) || echo "no netlist at $(SCALAR_NETLIST), run make synth first"
-	@$(SUBMAKE) gls-reset gls-test
-	@$(SUMMARY) gls
+# Netlist, tops, files, test and test bug of each block
+# The rename block's test bug ties to 0 the D pin of the flop rename_dispatch_uop_s3[44], which
+# holds bit 0 of slot 0's destination tag in the S3 output register.
+GLS_TEST := random_mix
+GLS_rename_NETLIST = $(SCALAR_NETLIST)
+GLS_rename_DIR := build/gls
+GLS_rename_GROUP := gls
+GLS_rename_CHECK := gls.
+GLS_rename_TOP := grt_rename
+GLS_rename_TB := grt_tb
+GLS_rename_WRAPPER := -f dv/gls/tb.f
+GLS_rename_TB_FILES := -f dv/tb/tb.f
+GLS_rename_SYNTH := make synth
+GLS_rename_RESET := grt_gls_reset_tb dv/gls/reset.f
+GLS_rename_TEST = $(GLS_TEST)
+GLS_rename_PASS = ^PASS $(GLS_TEST) seed [0-9]+( |$$)
+GLS_rename_ERROR = ^ERROR $(GLS_TEST) seed [0-9]+ cycle [0-9]+:
+GLS_rename_BUG := --module grt_rename --instance '^rename_dispatch_uop_s3\[44\]\$$' --pin D --value "1'b0"
 
-gls-reset:
-	@$(CHECK) gls gls.reset --expect '^PASS gls reset idle 0$$' --timeout 1800 -- \
-	  dv/gls/grt_gls_reset.sh build/gls/reset $(SCALAR_NETLIST) $(GLS_CELLS)
-
-gls-test: build-gls
-	@$(CHECK) gls gls.$(GLS_TEST) --expect '^PASS $(GLS_TEST) seed [0-9]+( |$$)' --timeout $(GLS_TEST_TIMEOUT) -- \
-	  build/gls/tb/grt_tb +test=$(GLS_TEST) +verilator+rand+reset+2 +verilator+seed+1
+# The scheduler's netlist is the hierarchical one of make synth-sched, and its test is
+# random_load, the mix with the most loads, misses and retries. Its test bug ties to 0 the
+# D pin of the flop iq_exec_issue_is[45] of queue ALU0, which holds bit 0 of the destination tag
+# on the issue output of port 0.
+SCHED_NETLIST ?= $(call flow_dir,results,sched,grt_sched)/1_2_yosys.v
+GLS_SCHED_TEST ?= random_load
+GLS_sched_NETLIST = $(SCHED_NETLIST)
+GLS_sched_DIR := build/gls_sched
+GLS_sched_GROUP := gls_sched
+GLS_sched_CHECK := gls_sched.
+GLS_sched_TOP := grt_sched
+GLS_sched_TB := grt_sched_tb
+GLS_sched_WRAPPER := -f dv/gls/sched_tb.f
+GLS_sched_TB_FILES := -f dv/sched/tb.f
+GLS_sched_SYNTH := make synth-sched
+GLS_sched_RESET := grt_gls_sched_reset_tb dv/gls/sched_reset.f
+GLS_sched_TEST = $(GLS_SCHED_TEST)
+GLS_sched_PASS = ^PASS $(GLS_SCHED_TEST) seed [0-9]+( |$$)
+GLS_sched_ERROR := ^ERROR \[[0-9]+\]
+GLS_sched_BUG := --module 'grt_iq$$grt_sched.g_queue[0].u_grt_iq' --instance '^iq_exec_issue_is\[45\]\$$' \
+  --pin D --value "1'b0"
 
 # Flatten, verilate and compile in turn, so that Verilator has freed its memory before the compiler
 # starts, and report the wall time and peak memory of the whole build, given the build name, the
-# netlist and the build folder
-gls_build = rm -rf $(3)/tb $(3)/grt_rename_flat.v; mkdir -p $(3)/tb build/logs; echo "BUILD  $(1)"; \
-  ( test -s $(2) || { echo "no netlist at $(2), run make synth first"; exit 1; }; \
+# netlist, the build folder and the block
+gls_build = rm -rf $(3)/tb $(3)/$(GLS_$(4)_TOP)_flat.v; mkdir -p $(3)/tb build/logs; echo "BUILD  $(1)"; \
+  ( test -s $(2) || { echo "no netlist at $(2), run $(GLS_$(4)_SYNTH) first"; exit 1; }; \
     test -n "$(strip $(GLS_LIBERTY))" || { echo "no Liberty files under $(FLOW_HOME)"; exit 1; }; \
     /usr/bin/time -v sh -c '$(YOSYS) -q -l $(3)/flatten.log \
       -p "$(foreach lib,$(GLS_LIBERTY),read_liberty -ignore_miss_func $(lib);) read_verilog $(2); \
-        script dv/gls/grt_gls_flatten.ys; write_verilog -noattr $(3)/grt_rename_flat.v" && \
-      $(GLS_VERILATOR) +define+GRT_GLS --top-module grt_tb --Mdir $(3)/tb -o grt_tb \
-        -f dv/gls/tb.f $(3)/grt_rename_flat.v -f dv/tb/tb.f && \
-      $(MAKE) --no-print-directory -C $(3)/tb -f Vgrt_tb.mk -j $(JOBS)' ) \
-  > build/logs/build.$(1).log 2>&1 || { rm -f $(3)/tb/grt_tb; echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }; \
+        hierarchy -check -top $(GLS_$(4)_TOP); script dv/gls/grt_gls_flatten.ys; \
+        write_verilog -noattr $(3)/$(GLS_$(4)_TOP)_flat.v" && \
+      $(GLS_VERILATOR) +define+GRT_GLS --top-module $(GLS_$(4)_TB) --Mdir $(3)/tb -o $(GLS_$(4)_TB) \
+        $(GLS_$(4)_WRAPPER) $(3)/$(GLS_$(4)_TOP)_flat.v $(GLS_$(4)_TB_FILES) && \
+      $(MAKE) --no-print-directory -C $(3)/tb -f V$(GLS_$(4)_TB).mk -j $(JOBS)' ) \
+  > build/logs/build.$(1).log 2>&1 || { rm -f $(3)/tb/$(GLS_$(4)_TB); echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }; \
   grep -E 'Elapsed \(wall|Maximum resident' build/logs/build.$(1).log | sed 's/^[[:space:]]*/       /'
 
-build-gls:
-	@$(call gls_build,gls,$(SCALAR_NETLIST),build/gls)
+# Reset check, top-level test and test bug of a block, given the target suffix and the block
+# The test bug passes only when the test fails by a check of the testbench or its watchdog, and a
+# build error or a time-out fails it.
+define gls_rules
+gls$(1):
+	@rm -rf build/results/$$(GLS_$(2)_GROUP)
+	@test -s $$(GLS_$(2)_NETLIST) || echo "no netlist at $$(GLS_$(2)_NETLIST), run $$(GLS_$(2)_SYNTH) first"
+	@$$(SUBMAKE) gls$(1)-reset gls$(1)-test
+	@$$(SUMMARY) $$(GLS_$(2)_GROUP)
 
-# Netlist test bug
-# A copy of the netlist has one connection changed by dv/gls/grt_gls_bug.py: the D pin of the flop
-# that holds bit 0 of slot 0's destination tag in the S3 output register is tied to 0. The copy is
-# built like the netlist, and its check passes only when random_mix fails by a check of the
-# testbench or its watchdog. A build error or a time-out fails the check.
-GLS_BUG_DIR := build/gls/bug
-GLS_BUG_FLOP := ^rename_dispatch_uop_s3\[44\]\$$
-GLS_BUG := --module grt_rename --instance '$(GLS_BUG_FLOP)' --pin D --value "1'b0"
-GLS_BUG_EXPECT := ^ERROR $(GLS_TEST) seed [0-9]+ cycle [0-9]+:
+gls$(1)-reset:
+	@$$(CHECK) $$(GLS_$(2)_GROUP) $$(GLS_$(2)_CHECK)reset --expect '^PASS gls reset idle 0$$$$' --timeout 1800 -- \
+	  dv/gls/grt_gls_reset.sh $$(GLS_$(2)_DIR)/reset $$(GLS_$(2)_RESET) $$(GLS_$(2)_NETLIST) $$(GLS_CELLS)
 
-gls-bug: build-gls-bug
-	@rm -rf build/results/gls_bug
-	@$(CHECK) gls_bug gls.$(GLS_TEST).test_bug --expect '$(GLS_BUG_EXPECT)' --timeout $(GLS_TEST_TIMEOUT) -- \
-	  sh -c 'test -x "$$1" && ! "$$@"' sh $(GLS_BUG_DIR)/tb/grt_tb +test=$(GLS_TEST) +verilator+rand+reset+2 +verilator+seed+1
-	@$(SUMMARY) gls_bug
+gls$(1)-test: build-gls$(1)
+	@$$(CHECK) $$(GLS_$(2)_GROUP) $$(GLS_$(2)_CHECK)$$(GLS_$(2)_TEST) --expect '$$(GLS_$(2)_PASS)' \
+	  --timeout $$(GLS_TEST_TIMEOUT) -- \
+	  $$(GLS_$(2)_DIR)/tb/$$(GLS_$(2)_TB) +test=$$(GLS_$(2)_TEST) +verilator+rand+reset+2 +verilator+seed+1
 
-build-gls-bug:
-	@mkdir -p $(GLS_BUG_DIR) build/logs
-	@rm -f $(GLS_BUG_DIR)/grt_rename_bug.v
-	@$(PYTHON) dv/gls/grt_gls_bug.py $(SCALAR_NETLIST) $(GLS_BUG_DIR)/grt_rename_bug.v $(GLS_BUG) \
-	  | tee build/logs/gls.bug.log
-	@$(call gls_build,gls_bug,$(GLS_BUG_DIR)/grt_rename_bug.v,$(GLS_BUG_DIR))
+build-gls$(1):
+	@$$(call gls_build,$$(GLS_$(2)_GROUP),$$(GLS_$(2)_NETLIST),$$(GLS_$(2)_DIR),$(2))
+
+gls$(1)-bug: build-gls$(1)-bug
+	@rm -rf build/results/$$(GLS_$(2)_GROUP)_bug
+	@$$(CHECK) $$(GLS_$(2)_GROUP)_bug $$(GLS_$(2)_CHECK)$$(GLS_$(2)_TEST).test_bug --expect '$$(GLS_$(2)_ERROR)' \
+	  --timeout $$(GLS_TEST_TIMEOUT) -- \
+	  sh -c 'test -x "$$$$1" && ! "$$$$@"' sh $$(GLS_$(2)_DIR)/bug/tb/$$(GLS_$(2)_TB) +test=$$(GLS_$(2)_TEST) \
+	  +verilator+rand+reset+2 +verilator+seed+1
+	@$$(SUMMARY) $$(GLS_$(2)_GROUP)_bug
+
+build-gls$(1)-bug:
+	@mkdir -p $$(GLS_$(2)_DIR)/bug build/logs
+	@rm -f $$(GLS_$(2)_DIR)/bug/$$(GLS_$(2)_TOP)_bug.v
+	@$$(PYTHON) dv/gls/grt_gls_bug.py $$(GLS_$(2)_NETLIST) $$(GLS_$(2)_DIR)/bug/$$(GLS_$(2)_TOP)_bug.v $$(GLS_$(2)_BUG) \
+	  | tee build/logs/$$(GLS_$(2)_CHECK)bug.log
+	@$$(call gls_build,$$(GLS_$(2)_GROUP)_bug,$$(GLS_$(2)_DIR)/bug/$$(GLS_$(2)_TOP)_bug.v,$$(GLS_$(2)_DIR)/bug,$(2))
+endef
+
+$(eval $(call gls_rules,,rename))
+$(eval $(call gls_rules,-sched,sched))
 
 # Deliberate test bugs, one table for each block
 MUTANT_TABLES := dv/mutants/mutants.tsv dv/mutants/sched_mutants.tsv
@@ -655,7 +698,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/sched_tb_vector build/pair_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/wake_vector_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/sched_formal_sim build/sched_formal build/area build/gls build/model
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/sched_tb_vector build/pair_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/wake_vector_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/sched_formal_sim build/sched_formal build/area build/gls build/gls_sched build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and

@@ -2,18 +2,20 @@
 # Netlist reset check in Icarus
 set -u
 
-if [ $# -lt 3 ]; then
-  echo "usage: grt_gls_reset.sh OUTDIR NETLIST CELL_MODEL..." >&2
+if [ $# -lt 5 ]; then
+  echo "usage: grt_gls_reset.sh OUTDIR TESTBENCH FILE_LIST NETLIST CELL_MODEL..." >&2
   exit 2
 fi
 outdir=$1
-netlist=$2
-shift 2
-image=$outdir/grt_gls_reset_tb.vvp
+testbench=$2
+file_list=$3
+netlist=$4
+shift 4
+image=$outdir/$testbench.vvp
 
 # Check the inputs
 if [ ! -s "$netlist" ]; then
-  echo "no netlist at $netlist, run make synth first"
+  echo "no netlist at $netlist, run its synthesis first"
   exit 1
 fi
 for model in "$@"; do
@@ -25,7 +27,7 @@ done
 mkdir -p "$outdir"
 rm -f "$image"
 echo "compiling $netlist with $# cell model files"
-iverilog -g2012 -o "$image" -s grt_gls_reset_tb -f dv/gls/reset.f "$netlist" "$@" > "$outdir/iverilog.log" 2>&1
+iverilog -g2012 -o "$image" -s "$testbench" -f "$file_list" "$netlist" "$@" > "$outdir/iverilog.log" 2>&1
 status=$?
 grep -v 'sorry: ifnone with an edge-sensitive path' "$outdir/iverilog.log"
 if [ $status -ne 0 ]; then
@@ -33,11 +35,11 @@ if [ $status -ne 0 ]; then
   exit 1
 fi
 if grep -Eq 'expects [0-9]+ bit|Padding|Pruning|Unable to bind' "$outdir/iverilog.log"; then
-  echo "a netlist port does not match the width table in dv/gls/grt_gls_pkg.sv"
+  echo "a netlist port does not match the width table of $file_list"
   exit 1
 fi
 
-# Release reset into an idle decoder, then with a group offered at once
+# Release reset into idle inputs, then with a group offered as early as allowed
 for idle in 4 0; do
   echo "running with $idle idle cycles after release"
   vvp -n "$image" +idle_cycles=$idle || exit 1

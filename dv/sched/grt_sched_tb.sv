@@ -23,7 +23,14 @@ module grt_sched_tb;
   grt_sched_wakeup_t [NumDomains-1:0][WbPorts-1:0] sched_rename_wakeup_dl;
   grt_entry_count_t [NumQueues-1:0] sched_status_free_qw;
 
-  grt_sched u_sched (
+  // Place the synthesized block behind its typed wrapper in a netlist build
+`ifdef GRT_GLS
+`define GRT_TB_SCHED grt_gls_sched
+`else
+`define GRT_TB_SCHED grt_sched
+`endif
+
+  `GRT_TB_SCHED u_sched (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
     .dispatch_sched_valid_dp (dispatch_sched_valid_dp),

@@ -1,0 +1,2 @@
+dv/gls/grt_gls_sched_pkg.sv
+dv/gls/grt_gls_sched_reset_tb.sv
