@@ -551,6 +551,7 @@ GLS_rename_WRAPPER := -f dv/gls/tb.f
 GLS_rename_TB_FILES := -f dv/tb/tb.f
 GLS_rename_SYNTH := make synth
 GLS_rename_RESET := grt_gls_reset_tb dv/gls/reset.f
+GLS_rename_DEFINES :=
 GLS_rename_TEST = $(GLS_TEST)
 GLS_rename_PASS = ^PASS $(GLS_TEST) seed [0-9]+( |$$)
 GLS_rename_ERROR = ^ERROR $(GLS_TEST) seed [0-9]+ cycle [0-9]+:
@@ -559,9 +560,10 @@ GLS_rename_BUG := --module grt_rename --instance '^rename_dispatch_uop_s3\[44\]\
 # The scheduler's netlist is the hierarchical one of make synth-sched, and its test is
 # random_load, the mix with the most loads, misses and retries. Its test bug ties to 0 the
 # D pin of the flop iq_exec_issue_is[45] of queue ALU0, which holds bit 0 of the destination tag
-# on the issue output of port 0.
+# on the issue output of port 0. A netlist of the small sizes needs GLS_SCHED_DEFINES=+define+GRT_SCHED_SMALL.
 SCHED_NETLIST ?= $(call flow_dir,results,sched,grt_sched)/1_2_yosys.v
 GLS_SCHED_TEST ?= random_load
+GLS_SCHED_DEFINES ?=
 GLS_sched_NETLIST = $(SCHED_NETLIST)
 GLS_sched_DIR := build/gls_sched
 GLS_sched_GROUP := gls_sched
@@ -572,6 +574,7 @@ GLS_sched_WRAPPER := -f dv/gls/sched_tb.f
 GLS_sched_TB_FILES := -f dv/sched/tb.f
 GLS_sched_SYNTH := make synth-sched
 GLS_sched_RESET := grt_gls_sched_reset_tb dv/gls/sched_reset.f
+GLS_sched_DEFINES = $(GLS_SCHED_DEFINES)
 GLS_sched_TEST = $(GLS_SCHED_TEST)
 GLS_sched_PASS = ^PASS $(GLS_SCHED_TEST) seed [0-9]+( |$$)
 GLS_sched_ERROR := ^ERROR \[[0-9]+\]
@@ -588,7 +591,7 @@ gls_build = rm -rf $(3)/tb $(3)/$(GLS_$(4)_TOP)_flat.v; mkdir -p $(3)/tb build/l
       -p "$(foreach lib,$(GLS_LIBERTY),read_liberty -ignore_miss_func $(lib);) read_verilog $(2); \
         hierarchy -check -top $(GLS_$(4)_TOP); script dv/gls/grt_gls_flatten.ys; \
         write_verilog -noattr $(3)/$(GLS_$(4)_TOP)_flat.v" && \
-      $(GLS_VERILATOR) +define+GRT_GLS --top-module $(GLS_$(4)_TB) --Mdir $(3)/tb -o $(GLS_$(4)_TB) \
+      $(GLS_VERILATOR) +define+GRT_GLS $(GLS_$(4)_DEFINES) --top-module $(GLS_$(4)_TB) --Mdir $(3)/tb -o $(GLS_$(4)_TB) \
         $(GLS_$(4)_WRAPPER) $(3)/$(GLS_$(4)_TOP)_flat.v $(GLS_$(4)_TB_FILES) && \
       $(MAKE) --no-print-directory -C $(3)/tb -f V$(GLS_$(4)_TB).mk -j $(JOBS)' ) \
   > build/logs/build.$(1).log 2>&1 || { rm -f $(3)/tb/$(GLS_$(4)_TB); echo "FAIL   build of $(1), see build/logs/build.$(1).log"; }; \
@@ -606,7 +609,7 @@ gls$(1):
 
 gls$(1)-reset:
 	@$$(CHECK) $$(GLS_$(2)_GROUP) $$(GLS_$(2)_CHECK)reset --expect '^PASS gls reset idle 0$$$$' --timeout 1800 -- \
-	  dv/gls/grt_gls_reset.sh $$(GLS_$(2)_DIR)/reset $$(GLS_$(2)_RESET) $$(GLS_$(2)_NETLIST) $$(GLS_CELLS)
+	  env GLS_DEFINES='$$(GLS_$(2)_DEFINES)' dv/gls/grt_gls_reset.sh $$(GLS_$(2)_DIR)/reset $$(GLS_$(2)_RESET) $$(GLS_$(2)_NETLIST) $$(GLS_CELLS)
 
 gls$(1)-test: build-gls$(1)
 	@$$(CHECK) $$(GLS_$(2)_GROUP) $$(GLS_$(2)_CHECK)$$(GLS_$(2)_TEST) --expect '$$(GLS_$(2)_PASS)' \

@@ -22,12 +22,18 @@ for model in "$@"; do
   [ -s "$model" ] || { echo "no cell model $model"; exit 1; }
 done
 
+# Take the defines of the build, +define+NAME in GLS_DEFINES, as -DNAME
+defines=
+for define in ${GLS_DEFINES:-}; do
+  defines="$defines -D${define#+define+}"
+done
+
 # Compile against the netlist
 # Icarus only warns when a port width differs, so such a warning fails the check here.
 mkdir -p "$outdir"
 rm -f "$image"
 echo "compiling $netlist with $# cell model files"
-iverilog -g2012 -o "$image" -s "$testbench" -f "$file_list" "$netlist" "$@" > "$outdir/iverilog.log" 2>&1
+iverilog -g2012 -o "$image" -s "$testbench" $defines -f "$file_list" "$netlist" "$@" > "$outdir/iverilog.log" 2>&1
 status=$?
 grep -v 'sorry: ifnone with an edge-sensitive path' "$outdir/iverilog.log"
 if [ $status -ne 0 ]; then

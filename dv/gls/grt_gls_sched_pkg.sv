@@ -1,7 +1,8 @@
 // Gorget-RAT scheduler netlist port widths
 
 // Icarus cannot read grt_sched_pkg, so the widths and field positions of the flat netlist ports
-// of the scalar build are given here. grt_gls_sched checks every one against grt_sched_pkg.
+// of the scalar build, at full size or at the small sizes of GRT_SCHED_SMALL, are given here.
+// grt_gls_sched checks every one against grt_sched_pkg.
 package grt_gls_sched_pkg;
 
   // Sizes
@@ -9,7 +10,11 @@ package grt_gls_sched_pkg;
   localparam int unsigned NumSources = 3;
   localparam int unsigned NumPorts = 8;
   localparam int unsigned NumQueues = 8;
+`ifdef GRT_SCHED_SMALL
+  localparam int unsigned QueueEntries = 4;
+`else
   localparam int unsigned QueueEntries = 16;
+`endif
   localparam int unsigned NumLoadPorts = 2;
   localparam int unsigned FillPorts = 2;
   localparam int unsigned NumDividers = 2;
@@ -22,9 +27,14 @@ package grt_gls_sched_pkg;
   localparam int unsigned RobBits = 9;
   localparam int unsigned ClassBits = 4;
   localparam int unsigned SpecBits = 12;
-  localparam int unsigned FillIdBits = 3;
   localparam int unsigned LoadKindBits = 2;
+`ifdef GRT_SCHED_SMALL
+  localparam int unsigned FillIdBits = 1;
+  localparam int unsigned CountBits = 3;
+`else
+  localparam int unsigned FillIdBits = 3;
   localparam int unsigned CountBits = 5;
+`endif
 
   // Class encodings used by the reset check
   localparam logic [ClassBits-1:0] ClassAlu = 4'd0;
