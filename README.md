@@ -111,6 +111,8 @@ These targets run outside `make ci`, because each takes from a quarter of an hou
 | `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `syn/grt_pnr_check.tcl` |
 | `make gls` | the gate-level checks of the scalar netlist of `make synth` (see [dv/README.rst](dv/README.rst)) |
 | `make gls-bug` | `random_mix` on a copy of the scalar netlist with a deliberate test bug, which must fail |
+| `make gls-sched` | the gate-level checks of the scheduler's netlist, by default that of `make synth-sched` (see [Gate-level checks of the scheduler](#gate-level-checks-of-the-scheduler)) |
+| `make gls-sched-bug` | `random_load` on a copy of the scheduler's netlist with a deliberate test bug, which must fail |
 | `make area` | the area of every unit and structure of the scalar netlist of `make synth` (see [doc/area.rst](doc/area.rst)) |
 | `make formal-deep` | the k-induction groups of the unbounded formal proof, the bounded proof at the depth of a walk after a full window, and the check that no such walk ends earlier |
 
@@ -229,6 +231,9 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
 | Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,717 in the hierarchical netlist, with 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
+| Scheduler netlist from unknown values in Icarus: control outputs and free counts known from reset release | every bit, every cycle | known in both runs on the full-size netlist of the dispatch timing change (240,143 cells), in 263 s with a peak of 2.5 GB, and on the netlist of the small sizes | `make JOBS=2 gls-sched-reset` and `make JOBS=2 gls-sched` (`gls_sched.reset`) |
+| Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the netlist of the small sizes flattened onto the cells' Liberty functions, 5,879 cycles with 515 misses and 213 retries, in 6 s after a build of 34 min 7 s that peaked at 3.6 GB. Not run on the full-size netlist | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
+| Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 52 on the netlist of the small sizes by the testbench's issue check (port 0 issues destination 434 where 435 is expected), after a build of 32 min 36 s that peaked at 3.6 GB. Not run on the full-size netlist | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
 | Top-level checks of the vector build | every one | 32 of 32 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all of at least 30, at most two waived with a reason | 33 of 35 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
@@ -238,6 +243,52 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 
 Both measurement tests count every idle issue slot (one port in one select cycle) by its cause in the testbench's model.
 In `sched.perf_wide` all 4,112 idle slots of 16,160 found no waiting entry in their queue, and dispatch ready was low in 11 cycles of the run. In `sched.perf_issue` 3,512 of the 5,429 idle slots had no entry, 1,468 had entries whose sources were not ready, and 449 were held by a reserved writeback slot (int WB2 on I2, int WB3 on I3 and FP WB1 on F1), with no slot lost to a cancel or a busy divider.
+
+### Gate-level checks of the scheduler
+
+`make gls-sched` checks the scheduler's netlist named by `SCHED_NETLIST`, by default the hierarchical netlist of `make synth-sched` (`build/orfs/results/asap7/grt_sched/sched/1_2_yosys.v`).
+It is outside `make ci`, so you must run `make synth-sched` first or name another netlist of the scalar build, for example `make JOBS=2 gls-sched SCHED_NETLIST=build/other/1_2_yosys.v`.
+A netlist of the small sizes also needs `GLS_SCHED_DEFINES=+define+GRT_SCHED_SMALL`.
+Without a netlist both checks fail.
+The rules, the flattening and the netlist test bug are those of the rename block's `make gls` and `make gls-bug` (see [dv/README.rst](dv/README.rst)).
+
+| Check | Simulator and cells | Pass criterion |
+|---|---|---|
+| `gls_sched.reset` | Icarus, the Verilog cell models of the flow | the reset check passes twice, with four idle cycles after release and with the first group offered as soon as dispatch ready allows |
+| `gls_sched.random_load` | Verilator, the netlist flattened by Yosys onto the Liberty functions of its cells | `random_load` passes at its full length of 4,000 retired micro-ops, with every flop starting from a random value |
+
+The reset check `dv/gls/grt_gls_sched_reset_tb.sv` starts with every flop at X, asserts `rst_ni` for four cycles with the clock running and releases it one time step after a rising edge.
+While `rst_ni` is low and in the first cycle after its release, dispatch ready, every issue valid, the cancel and confirm masks and every wakeup valid must be low, and every queue must report all of its entries free.
+From then on these outputs and the free counts must be 0 or 1 in every cycle.
+Eight groups of six chained ALU micro-ops are then offered, and every micro-op must issue exactly once with known fields and its own destination, and every destination must leave once as a confirmed wakeup.
+After the drain every queue must report all of its entries free again.
+Icarus cannot read `grt_sched_pkg`, so the port widths and field positions come from `dv/gls/grt_gls_sched_pkg.sv`, and the Verilator build compares them with `grt_sched_pkg`.
+
+The top-level test runs the scheduler testbench built with `+define+GRT_GLS`, which places the wrapper `grt_gls_sched` where it otherwise places `grt_sched`.
+The wrapper has the typed ports of the RTL and connects them bit for bit to the flat ports of the netlist.
+`random_load` is the random mix with the most loads (40 of 94 class weights), a miss rate of 250 and a retry rate of 120 per thousand executed loads, and four of five sources reading the destination of a recent micro-op, so it keeps the queues, the wakeup unit and the load shadow busy.
+The testbench's reference model checks every issue, cancel and confirm mask, confirmed wakeup and free count, and its watchdog fails the test after 3,000 cycles without a retirement.
+The bound checkers and cover points of `rtl/sched/checkers/` are left out, because every one of them reads signals inside the RTL, so their assertions on the dispatch unit, the queues, the wakeup unit and the load shadow do not run on the netlist.
+Verilator is two-valued, so X behavior is left to the reset check, and the cells have zero delay, so timing is left to `make synth-sched`.
+The modules that synthesis kept stay modules in the flattened netlist, each with its cells replaced by their functions.
+
+`make gls-sched-bug` shows that `gls_sched.random_load` can fail.
+`dv/gls/grt_gls_bug.py` copies the netlist to `build/gls_sched/bug/grt_sched_bug.v` and ties to 0 the D pin of the flop `iq_exec_issue_is[45]` of queue ALU0, which holds bit 0 of the destination tag on issue port 0.
+The check `gls_sched.random_load.test_bug` passes only when `random_load` fails on the copy with an `ERROR` line from a check of the testbench or its watchdog, and a build error or a time-out fails it.
+
+The full-size netlist of `make synth-sched` after the dispatch timing change (240,143 cells) has passed `gls_sched.reset` only, because it arrived too late for the two Verilator builds.
+The other figures below were measured on the netlist of the small sizes (`GRT_SCHED_SMALL`, four entries per queue, 132,700 cells and 15,331 µm²), which the scheduler's layout flow synthesizes from the RTL before that change.
+Each netlist was named by `SCHED_NETLIST`, the small one with `GLS_SCHED_DEFINES=+define+GRT_SCHED_SMALL`.
+Every run used `JOBS=2` on 8 cores shared with other jobs at a load average of about 30.
+
+| Step | Netlist | Wall time | Peak memory | Make target |
+|---|---|---|---|---|
+| `gls_sched.reset`, Icarus compile and both runs | full size | 263 s | 2.5 GB | `make JOBS=2 gls-sched-reset` |
+| `gls_sched.reset`, Icarus compile and both runs | small sizes | 136 s, and 379 s in a first run | 1.4 GB | `make JOBS=2 gls-sched` |
+| Build of the top-level test: flattening, Verilator and C++ compile in turn | small sizes | 34 min 7 s | 3.6 GB | `make JOBS=2 gls-sched` |
+| `gls_sched.random_load`, 5,879 cycles | small sizes | 6 s | 19 MB allocated, as Verilator reports it | `make JOBS=2 gls-sched` |
+| Build of the copy with the test bug | small sizes | 32 min 36 s | 3.6 GB | `make JOBS=2 gls-sched-bug` |
+| `gls_sched.random_load.test_bug`, stopped in cycle 52 | small sizes | under 1 s | not measured | `make JOBS=2 gls-sched-bug` |
 
 ## Area revision
 
@@ -286,6 +337,7 @@ The release has the following limits, each described under known issues:
 | Scheduler vector build untimed | The vector build of `grt_sched` adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops. This is an argument from the structure: `make synth-sched` synthesizes only the scalar build, so no slack of the vector build's arrival path or wakeup-select loop has been measured. Its V2S reservations and vector-load records are checked by the wakeup unit test `wakev.vector`, the bound checkers and the top-level testbench in the vector build (`schedv.*`, `schedv_replay.*`). |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
+| Scheduler's top-level gate-level test only at the small sizes | `gls_sched.random_load` and its test bug have run only on the scheduler's netlist of the small sizes (`GRT_SCHED_SMALL`), because the full-size netlist of the dispatch timing change came too late for a Verilator build of about half an hour. Of the full-size netlist only `gls_sched.reset` has run, and passed. Both targets take the full-size netlist of `make synth-sched` without a change. |
 | Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
 | No vector pairing test | The pairing test runs the scalar builds of both blocks only. No `pairv.*` test over `CASES_VEC` exists. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
