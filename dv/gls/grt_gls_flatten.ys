@@ -1,7 +1,8 @@
 # Gorget-RAT netlist flattening
 
 # Replace every cell by its Liberty function and keep the ports
-hierarchy -check -top grt_rename
+# The caller reads the netlist and names its top with hierarchy -check -top. The modules that
+# synthesis marked keep_hierarchy stay modules, each with its cells replaced.
 flatten
 opt_clean
 check -assert
