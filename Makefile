@@ -124,7 +124,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep formal-sched clean
 .PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls gls-bug build-gls-bug
-.PHONY: area area-report
+.PHONY: area area-report area-sched area-unit area-unit-run
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-wake_vector build-iq build-formal_sim \
   build-sched_formal_sim
@@ -477,13 +477,58 @@ area:
 	@sed -n '/^total area/p; /^== units/,/^$$/p' build/area/hier.txt 2>/dev/null || echo "unit table: not found"
 	@$(SUMMARY) area
 
+# The scheduler's area reads the netlist of make synth-sched, which you can name with
+# SCHED_AREA_NETLIST, and groups its registers into the structures of the scheduler.
+SCHED_AREA_NETLIST ?= $(call flow_dir,results,sched,grt_sched)/1_2_yosys.v
+
+area-sched:
+	@rm -rf build/results/area_sched
+	@$(CHECK) area_sched area.sched -- $(SUBMAKE) SYNTH_BUILD=sched AREA_NETLIST=$(SCHED_AREA_NETLIST) \
+	  AREA_REPORT=build/area/sched.txt AREA_FLAGS="--top grt_sched --structures sched" AREA_SYNTH=synth-sched area-report
+	@sed -n '/^total area/p; /^== units/,/^$$/p; /^== scheduler structures/,/^$$/p' build/area/sched.txt 2>/dev/null \
+	  || echo "unit table: not found"
+	@$(SUMMARY) area_sched
+
+AREA_SYNTH ?= synth SYNTH_BUILDS=scalar
+
 area-report:
-	@test -s $(AREA_NETLIST) || { echo "no netlist $(AREA_NETLIST), run make synth SYNTH_BUILDS=scalar first"; exit 1; }
+	@test -s $(AREA_NETLIST) || { echo "no netlist $(AREA_NETLIST), run make $(AREA_SYNTH) first"; exit 1; }
 	@newer=$$(find rtl -newer $(AREA_NETLIST) -type f | head -n 5); \
 	if [ -n "$$newer" ]; then echo "RTL newer than $(AREA_NETLIST):" $$newer; exit 1; fi
 	@libs=$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
 	if [ -z "$$libs" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
-	$(PYTHON) scripts/grt_area.py $(AREA_NETLIST) $(AREA_REPORT) --libs "$$libs"
+	$(PYTHON) scripts/grt_area.py $(AREA_NETLIST) $(AREA_REPORT) --libs "$$libs" $(AREA_FLAGS)
+
+# Area of one module synthesized alone, to compare a change before and after
+# The run repeats the flow's synthesis steps on UNIT with the flow's Liberty files, don't-use
+# cells and ABC area script. UNIT_ROOT can name a copy of the repository that holds the change,
+# and UNIT_DONT_USE adds cells to the don't-use list.
+UNIT ?= grt_sched_dispatch
+UNIT_PARAMS ?=
+UNIT_NAME ?= $(UNIT)
+UNIT_ROOT ?= $(ROOT)
+UNIT_LIST ?= rtl/sched/grt_sched.f
+UNIT_DONT_USE ?=
+UNIT_WORK = build/area/unit/$(UNIT_NAME)
+
+area-unit:
+	@rm -f build/results/area_unit/area_unit.$(UNIT_NAME)
+	@$(CHECK) area_unit area_unit.$(UNIT_NAME) -- $(SUBMAKE) SYNTH_BUILD=sched area-unit-run
+	@grep -E '^ +Chip area|cells$$' $(UNIT_WORK)/stat.txt 2>/dev/null | tail -n 2 || echo "stat report: not found"
+
+area-unit-run:
+	@mkdir -p $(UNIT_WORK)
+	@files=$$(grep -v '^[[:space:]]*\(//\|$$\)' $(UNIT_ROOT)/$(UNIT_LIST) | grep -v '^+' | sed 's|^|$(UNIT_ROOT)/|'); \
+	defines=$$(grep '^+define+' $(UNIT_ROOT)/$(UNIT_LIST) | sed 's/^+define+//'); \
+	eval "$$($(ORFS) print-LIB_FILES print-DONT_USE_CELLS print-ABC_DRIVER_CELL print-ABC_LOAD_IN_FF \
+	  print-TIEHI_CELL_AND_PORT print-TIELO_CELL_AND_PORT print-MIN_BUF_CELL_AND_PORTS print-ABC_CLOCK_PERIOD_IN_PS \
+	  | sed -n 's/^\([A-Z_]*\): *\(.*\)/export \1="\2"/p')"; \
+	test -n "$$LIB_FILES" || { echo "no Liberty files from the flow"; exit 1; }; \
+	echo "synthesizing $(UNIT) $(UNIT_PARAMS) from $(UNIT_ROOT)"; \
+	env FLOW_HOME=$(FLOW_HOME) UNIT_TOP=$(UNIT) UNIT_PARAMS="$(UNIT_PARAMS)" UNIT_DEFINES="$$defines" \
+	  UNIT_FILES="$$files" UNIT_WORK=$(UNIT_WORK) UNIT_PERIOD=$$ABC_CLOCK_PERIOD_IN_PS \
+	  DONT_USE_CELLS="$$DONT_USE_CELLS $(UNIT_DONT_USE)" \
+	  $(YOSYS) -q -l $(UNIT_WORK)/yosys.log -c syn/grt_unit_synth.tcl
 
 # Static timing of the synthesized netlist at the slow corner, failing on negative setup slack
 # or on a stage missing from the summary
