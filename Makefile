@@ -509,11 +509,12 @@ UNIT_NAME ?= $(UNIT)
 UNIT_ROOT ?= $(ROOT)
 UNIT_LIST ?= rtl/sched/grt_sched.f
 UNIT_DONT_USE ?=
+UNIT_TIMEOUT ?= 3600
 UNIT_WORK = build/area/unit/$(UNIT_NAME)
 
 area-unit:
 	@rm -f build/results/area_unit/area_unit.$(UNIT_NAME)
-	@$(CHECK) area_unit area_unit.$(UNIT_NAME) -- $(SUBMAKE) SYNTH_BUILD=sched area-unit-run
+	@$(CHECK) area_unit area_unit.$(UNIT_NAME) --timeout $(UNIT_TIMEOUT) -- $(SUBMAKE) SYNTH_BUILD=sched area-unit-run
 	@grep -E '^ +Chip area|cells$$' $(UNIT_WORK)/stat.txt 2>/dev/null | tail -n 2 || echo "stat report: not found"
 
 area-unit-run:

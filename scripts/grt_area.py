@@ -415,7 +415,12 @@ def structure_tables(instances, modules, areas, total_area):
     for structure, (area, flops, bits) in sorted(totals.items(), key=lambda item: -item[1][0]):
         summary.append(f"{structure:<52} {area:>10.1f} {100 * area / total_area:>6.1f}% "
                        f"{flops:>10.1f} {bits:>6}")
-    summary.append(f"{'total':<52} {sum(row[0] for row in totals.values()):>10.1f}")
+    counted = sum(row[0] for row in totals.values())
+    summary.append(f"{'total':<52} {counted:>10.1f}")
+
+    # Check that every cell went to exactly one structure
+    if abs(counted - total_area) > 0.01 * max(1.0, total_area) / 100:
+        fail(f"structures sum to {counted:.1f} um2, the block has {total_area:.1f} um2")
     return summary + [""] + lines
 
 
