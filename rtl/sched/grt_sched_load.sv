@@ -18,17 +18,13 @@ module grt_sched_load
     output grt_load_result_t [NumLoadPorts-1:0] load_iq_result_cm
 );
 
-  // The status of a load selected in cycle X arrives in X+4
+  // The status of a load selected in cycle X arrives in X+4 and its masks apply in X+5
   localparam int unsigned StatusDelay = 4;
+  localparam int unsigned MaskDelay = StatusDelay + 1;
   // A load's sources hold bits only of loads selected four cycles before it
   localparam int unsigned SourceAhead = ShadowSlots - StatusDelay;
 
   typedef logic [NumLoadPorts-1:0] port_bits_t;
-
-  typedef struct packed {
-    logic             valid;
-    grt_shadow_slot_t slot;
-  } track_t;
 
   typedef struct packed {
     grt_rob_t   rob;
@@ -36,7 +32,6 @@ module grt_sched_load
   } record_t;
 
   typedef struct packed {
-    grt_shadow_slot_t slot;
     grt_load_kind_e   kind;
     grt_fill_id_t     fill_id;
     logic             filled;
@@ -51,14 +46,13 @@ module grt_sched_load
   logic [SpecBits-1:0] record_live;
   logic [SpecBits-1:0] record_write;
   logic [SpecBits-1:0] record_clear;
-  logic [SpecBits-1:0] record_enable;
   record_t [SpecBits-1:0] record_q;
   record_t [SpecBits-1:0] record_d;
 
-  // Loads of this cycle and their place in the status pipeline
+  // Loads of this cycle, and the slots of the loads whose status and masks are due
   logic [NumLoadPorts-1:0] load_take;
-  track_t [NumLoadPorts-1:0][StatusDelay-1:0] track_q;
-  track_t [NumLoadPorts-1:0] track_status;
+  grt_shadow_slot_t [NumLoadPorts-1:0] status_slot;
+  grt_shadow_slot_t [NumLoadPorts-1:0] mask_slot;
 
   // Registered statuses and masks
   logic [NumLoadPorts-1:0] status_take;
@@ -73,6 +67,16 @@ module grt_sched_load
   // Bit of a source load for the record of one slot
   function automatic int unsigned source_bit(int unsigned port, int unsigned slot);
     return port * ShadowSlots + (slot + SourceAhead) % ShadowSlots;
+  endfunction
+
+  // Slot of the load selected a given number of cycles ago, without a modulo
+  function automatic grt_shadow_slot_t slot_before(grt_shadow_slot_t slot, int unsigned delay);
+    logic [SlotBits:0] sum;
+    sum = (SlotBits + 1)'(slot) + (SlotBits + 1)'(ShadowSlots - delay);
+    if (sum >= (SlotBits + 1)'(ShadowSlots)) begin
+      sum = sum - (SlotBits + 1)'(ShadowSlots);
+    end
+    return grt_shadow_slot_t'(sum);
   endfunction
 
   // Match a fill identifier against the fills of this cycle
@@ -110,32 +114,22 @@ module grt_sched_load
     end
   end
 
-  // Track each load until its status
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      track_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NumLoadPorts; p++) begin
-        track_q[p][0] <= '{valid: load_take[p], slot: slot_q[p]};
-        for (int unsigned k = 1; k < StatusDelay; k++) begin
-          track_q[p][k] <= track_q[p][k-1];
-        end
-      end
+  // Name the slots of the loads selected four and five cycles ago
+  // The counter steps every cycle, so these slots need no pipeline. A record in the status
+  // slot is live only if its load was taken four cycles ago, because every older owner of the
+  // slot was cleared by its own mask cycle.
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      status_slot[p] = slot_before(slot_q[p], StatusDelay);
+      mask_slot[p]   = slot_before(slot_q[p], MaskDelay);
     end
   end
 
   // Accept a status only for a record that stays live through this cycle
   always_comb begin
     for (int unsigned p = 0; p < NumLoadPorts; p++) begin
-      track_status[p] = track_q[p][StatusDelay-1];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
-      status_take[p] = load_sched_status_ls[p].valid && track_status[p].valid
-          && record_live[p*ShadowSlots+int'(track_status[p].slot)];
-      status_d[p].slot = track_status[p].slot;
+      status_take[p] = load_sched_status_ls[p].valid
+          && record_live[p*ShadowSlots+int'(status_slot[p])];
       status_d[p].kind = load_sched_status_ls[p].kind;
       status_d[p].fill_id = load_sched_status_ls[p].fill_id;
       status_d[p].filled = (load_sched_status_ls[p].kind == GRT_LOAD_MISS) &&
@@ -150,7 +144,7 @@ module grt_sched_load
     confirm_d = '0;
     for (int unsigned p = 0; p < NumLoadPorts; p++) begin
       for (int unsigned k = 0; k < ShadowSlots; k++) begin
-        if (status_take[p] && (track_status[p].slot == grt_shadow_slot_t'(k))) begin
+        if (status_take[p] && (status_slot[p] == grt_shadow_slot_t'(k))) begin
           if (load_sched_status_ls[p].kind == GRT_LOAD_HIT) begin
             confirm_d[p*ShadowSlots+k] = 1'b1;
           end else begin
@@ -173,12 +167,9 @@ module grt_sched_load
     end
   end
 
+  // Register the statuses without an enable, as status_valid_q names a taken one
   always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
-      if (status_take[p]) begin
-        status_q[p] <= status_d[p];
-      end
-    end
+    status_q <= status_d;
   end
 
   // Drive the masks and each load's own result
@@ -188,7 +179,7 @@ module grt_sched_load
   always_comb begin
     for (int unsigned p = 0; p < NumLoadPorts; p++) begin
       load_iq_result_cm[p].valid = status_valid_q[p];
-      load_iq_result_cm[p].slot = status_q[p].slot;
+      load_iq_result_cm[p].slot = mask_slot[p];
       load_iq_result_cm[p].kind = status_q[p].kind;
       load_iq_result_cm[p].fill_id = status_q[p].fill_id;
       load_iq_result_cm[p].filled  = status_q[p].filled || ((status_q[p].kind == GRT_LOAD_MISS)
@@ -229,13 +220,11 @@ module grt_sched_load
             record_d[b].source[l] = iq_load_select_sl[p].spec[source_bit(l, k)];
           end
         end
-        record_clear[b] = (track_status[p].valid && !status_take[p]
-                           && (track_status[p].slot == grt_shadow_slot_t'(k)))
-            || (status_valid_q[p] && (status_q[p].slot == grt_shadow_slot_t'(k)));
+        record_clear[b] = (!status_take[p] && (status_slot[p] == grt_shadow_slot_t'(k)))
+            || (status_valid_q[p] && (mask_slot[p] == grt_shadow_slot_t'(k)));
       end
     end
     record_valid_d = (record_live & ~record_clear) | record_write;
-    record_enable  = record_write | record_valid_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,12 +235,11 @@ module grt_sched_load
     end
   end
 
+  // Load the records every cycle
+  // A record's valid bit alone says whether it holds a load, and record_d already holds the
+  // record, so an enable would only add a multiplexer to every bit.
   always_ff @(posedge clk_i) begin
-    for (int unsigned b = 0; b < SpecBits; b++) begin
-      if (record_enable[b]) begin
-        record_q[b] <= record_d[b];
-      end
-    end
+    record_q <= record_d;
   end
 
 endmodule

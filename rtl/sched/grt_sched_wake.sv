@@ -181,7 +181,6 @@ module grt_sched_wake
   logic    [NumDividers-1:0] divide_valid_d;
   logic    [NumDividers-1:0] divide_take;
   logic    [NumDividers-1:0] divide_live;
-  logic    [NumDividers-1:0] divide_enable;
   logic    [NumDividers-1:0] notice_hit;
   logic    [NumDividers-1:0] notice_valid;
   divide_t [NumDividers-1:0] divide_q;
@@ -209,7 +208,6 @@ module grt_sched_wake
       divide_live[i] = survives(divide_valid_q[i], spec, divide_q[i].rob, load_wake_cancel_cm,
                                 sched_wake_squash_ex);
       divide_valid_d[i] = divide_take[i] || (divide_live[i] && !notice_hit[i]);
-      divide_enable[i] = divide_take[i] || divide_valid_q[i];
       divide_d[i] = '{dest: divide_q[i].dest, rob: divide_q[i].rob, source: '0};
       if (divide_take[i]) begin
         divide_d[i] = '{
@@ -229,12 +227,11 @@ module grt_sched_wake
     end
   end
 
+  // Load the records every cycle
+  // A record's valid bit alone says whether it holds a divide, and divide_d already holds the
+  // record, so an enable would only add a multiplexer to every bit.
   always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < NumDividers; i++) begin
-      if (divide_enable[i]) begin
-        divide_q[i] <= divide_d[i];
-      end
-    end
+    divide_q <= divide_d;
   end
 
 `ifdef GRT_VECTOR
@@ -456,17 +453,10 @@ module grt_sched_wake
     end
   end
 
+  // Shift the payload without an enable, as the valid bits name the live stages
   always_ff @(posedge clk_i) begin
-    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
-      for (int unsigned k = 0; k < LoadStages; k++) begin
-        if (load_valid_d[l][k]) begin
-          load_q[l][k] <= load_d[l][k];
-        end
-      end
-      if (load_valid_d[l][0]) begin
-        load_source_q[l] <= load_source_d[l];
-      end
-    end
+    load_q <= load_d;
+    load_source_q <= load_source_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -549,13 +539,10 @@ module grt_sched_wake
           end
         end
 
+        // Shift the payload without an enable, as the valid bits name the live stages
         always_ff @(posedge clk_i) begin
-          for (int unsigned j = 0; j < Depth; j++) begin
-            if (pending_valid_d[j]) begin
-              pending_q[j] <= pending_d[j];
-              pending_source_q[j] <= pending_source_d[j];
-            end
-          end
+          pending_q <= pending_d;
+          pending_source_q <= pending_source_d;
         end
 
         assign timed = pending_now[0];
@@ -674,24 +661,18 @@ module grt_sched_wake
 
   // Keep the live bits of each stage, and only the tag in the last one
   // A squash in the cycle a wakeup leaves no longer stops it, so the last stage needs no index.
+  // The stages load every cycle without an enable, because an invalid entry is never read. An
+  // enable from the aged valid bit would put the cancel and squash match in front of every bit.
   always_ff @(posedge clk_i) begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
       for (int unsigned w = 0; w < WbPorts; w++) begin
         for (int unsigned k = 0; k < LastDelay; k++) begin
-          if (delay_valid_d[k][d][w]) begin
-            delay_q[k][d][w] <= '{tag: delay_d[k][d][w].tag, rob: delay_d[k][d][w].rob};
-          end
+          delay_q[k][d][w] <= '{tag: delay_d[k][d][w].tag, rob: delay_d[k][d][w].rob};
         end
-        if (delay_valid_d[0][d][w]) begin
-          delay_older_q[d][w]   <= pick(delay_d[0][d][w].spec, status_slot);
-          delay_younger_q[d][w] <= pick(delay_d[0][d][w].spec, broadcast_slot);
-        end
-        if (delay_valid_d[1][d][w]) begin
-          delay_second_q[d][w] <= pick(delay_d[1][d][w].spec, status_slot);
-        end
-        if (delay_valid_d[LastDelay][d][w]) begin
-          delay_last_tag_q[d][w] <= delay_d[LastDelay][d][w].tag;
-        end
+        delay_older_q[d][w]   <= pick(delay_d[0][d][w].spec, status_slot);
+        delay_younger_q[d][w] <= pick(delay_d[0][d][w].spec, broadcast_slot);
+        delay_second_q[d][w] <= pick(delay_d[1][d][w].spec, status_slot);
+        delay_last_tag_q[d][w] <= delay_d[LastDelay][d][w].tag;
       end
     end
   end
