@@ -330,3 +330,251 @@ None of them is made in the RTL.
      - Medium. It needs a clock-gate wrapper, the platform's ICG cells are on its do-not-use list, and clock tree synthesis must balance the gated clocks.
 
 The second and third changes both act on the checkpoint storage, so their savings do not add up.
+
+Issue scheduler
+---------------
+
+The scalar build of the issue scheduler synthesizes to 27,885 µm² of ASAP7 cells at the slow corner, in 240,143 cells with 13,732 flip-flop bits.
+That is the hierarchical netlist of ``make synth-sched``, read by ``make area-sched`` (``area.sched``), and the scheduler is 21% larger than the rename block.
+The eight issue queues take two thirds of it and the dispatch unit a quarter, most of which is the skid buffer and its wakeup compares.
+The source fields of the queue entries and their wakeup compares together take 45% of the block.
+
+The netlist was synthesized from a revision whose dispatch unit and queues carry timing changes that this branch does not have.
+Its wakeup and load units are those from before the savings below, which ``make area-unit`` measured on each unit alone.
+
+Measuring the scheduler's area
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run
+
+.. code-block:: sh
+
+   make synth-sched
+   make area-sched
+
+``make area-sched`` reads the netlist of ``make synth-sched`` (``build/orfs/results/asap7/grt_sched/sched/1_2_yosys.v``) without a synthesis of its own, and you can name another netlist with ``SCHED_AREA_NETLIST``.
+The check ``area.sched`` writes ``build/area/sched.txt``.
+It fails when the netlist is missing, when it is older than any file under ``rtl/``, or when the structure rows do not sum to the block's area.
+On the netlist above it took 543 s.
+
+The report sorts every cell of each module into one structure by the rules in ``scripts/grt_area.py``.
+A register goes to the structure of its name, and a combinational cell goes to the first structure, in the order of the rules, whose registers or output ports it feeds.
+Wakeup compares are found by their inputs instead.
+They are the cells whose inputs come only from broadcast valid and tag bits and from the valid, domain, tag and ready bits of the held sources, with at least one broadcast bit among them.
+The compares of the queues, of the skid buffer and of the arrival check are listed apart.
+
+To compare a change before and after, synthesize the unit it changes alone:
+
+.. code-block:: sh
+
+   make area-unit UNIT=grt_sched_wake UNIT_NAME=wake_before
+   make area-unit UNIT=grt_sched_wake UNIT_ROOT=/path/to/changed/copy UNIT_NAME=wake_after
+   make area-unit UNIT=grt_iq UNIT_PARAMS="Port=grt_sched_pkg::GRT_PORT_M0" UNIT_NAME=m0_before
+
+``make area-unit`` (``area_unit.<UNIT_NAME>``) runs ``syn/grt_unit_synth.tcl``, which repeats the synthesis steps of the flow with its Liberty files, don't-use cells and ABC area script.
+It writes ``build/area/unit/<UNIT_NAME>/stat.txt`` and the unit's netlist, which you can give to ``scripts/grt_area.py`` with ``--top`` and ``--structures sched`` to see its structures.
+``UNIT_ROOT`` names a copy of the repository that holds the change, ``UNIT_PARAMS`` sets module parameters, and ``UNIT_TIMEOUT`` (3,600 s) limits the run.
+A unit synthesized alone is optimized without its neighbours, so its area differs by a few percent from the same unit in the block's netlist (1,305.6 against 1,350.4 µm² for ``grt_sched_wake``).
+
+Scheduler area by unit
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each queue contains its age matrix (``grt_iq_age``, 69.4 µm² and 120 bits).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Area (µm²)
+     - Share
+     - Cells
+     - Flip-flop bits
+   * - ALU queues I0 to I3 (``grt_iq``, two sources)
+     - 8,371
+     - 30.0%
+     - 71,793
+     - 4,877
+   * - Dispatch and skid buffer (``grt_sched_dispatch``)
+     - 7,338
+     - 26.3%
+     - 64,838
+     - 1,796
+   * - FP queues F0 and F1 (``grt_iq``, three sources)
+     - 5,592
+     - 20.1%
+     - 47,760
+     - 3,174
+   * - Memory queues M0 and M1 (``grt_iq``, two sources and load state)
+     - 4,950
+     - 17.8%
+     - 42,287
+     - 2,626
+   * - Wakeup timing and delay line (``grt_sched_wake``)
+     - 1,350
+     - 4.8%
+     - 11,219
+     - 1,033
+   * - Load shadow (``grt_sched_load``)
+     - 284
+     - 1.0%
+     - 2,246
+     - 226
+   * - Block
+     - 27,885
+     - 100%
+     - 240,143
+     - 13,732
+
+Scheduler area by structure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All queues are summed.
+The load shadow and fill records are those of the load unit and the memory queues' slot and fill fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Unit
+     - Area (µm²)
+     - Share
+     - Flip-flop bits
+   * - Queue entries, sources (tag, ready bit and 12-bit speculation vector per source)
+     - queues
+     - 8,563
+     - 30.7%
+     - 6,336
+   * - Wakeup compares of the queue entries
+     - queues
+     - 4,136
+     - 14.8%
+     - 0
+   * - Skid buffer, three groups of six micro-ops
+     - dispatch
+     - 3,736
+     - 13.4%
+     - 1,786
+   * - Select and issue register
+     - queues
+     - 2,990
+     - 10.7%
+     - 429
+   * - Queue entries, index, class, destination and domain bit
+     - queues
+     - 1,660
+     - 6.0%
+     - 2,496
+   * - Wakeup compares of the arrival check (bus and three delay-line stages)
+     - dispatch
+     - 1,479
+     - 5.3%
+     - 0
+   * - Wakeup compares of the skid buffer
+     - dispatch
+     - 1,465
+     - 5.3%
+     - 0
+   * - Entry valid and issued bits, allocation and free count
+     - queues
+     - 837
+     - 3.0%
+     - 296
+   * - Delay line
+     - wake
+     - 829
+     - 3.0%
+     - 606
+   * - Queue choice and queue writes
+     - dispatch
+     - 657
+     - 2.4%
+     - 10
+   * - Age matrices
+     - queues
+     - 555
+     - 2.0%
+     - 960
+   * - Load shadow and fill records
+     - load, memory queues
+     - 456
+     - 1.6%
+     - 386
+   * - Latency pipelines, load pipelines and broadcast buses
+     - wake
+     - 429
+     - 1.5%
+     - 372
+   * - Reservation vectors and divider records
+     - wake
+     - 92
+     - 0.3%
+     - 55
+
+The wakeup compares of all three kinds take 7,080 µm² (25.4%).
+A held source compares its tag with all twelve broadcast buses, and the arrival check compares each presented source with 48 (the buses and three delay-line stages).
+
+Scheduler savings
+~~~~~~~~~~~~~~~~~
+
+Each change below was synthesized with ``make area-unit`` on the unit it changes, before and after, and the table gives the difference.
+The wakeup and load units start from the same RTL as in the netlist above, and each row of a unit starts from the row before it.
+The queue figures are for the memory queue M0 (``UNIT_PARAMS="Port=grt_sched_pkg::GRT_PORT_M0"``, 2,525.1 µm² and 1,313 bits before).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 10 8 36
+
+   * - Change
+     - Unit area before and after (µm²)
+     - Saving (µm²)
+     - Bits saved
+     - Made
+   * - The delay-line stages load every cycle instead of on their aged valid bit.
+     - ``grt_sched_wake``, 1,305.6 to 1,063.3
+     - 242.3
+     - 96
+     - Made. The enable was the cancel and squash match of each entry, so every payload bit had a multiplexer behind that logic, and an invalid stage is never read. The two load buses of a load port then hold the same tag and index in every stage, and synthesis merges those flops.
+   * - The latency and load pipelines shift without an enable.
+     - ``grt_sched_wake``, 1,063.3 to 954.1
+     - 109.2
+     - 0
+     - Made, for the same reason.
+   * - The divider records load every cycle, because their next value already holds the record.
+     - ``grt_sched_wake``, 954.1 to 948.8
+     - 5.3
+     - 0
+     - Made.
+   * - The load unit takes the status slot and the mask slot from its slot counter instead of a four-stage pipeline of slots and valid bits.
+     - ``grt_sched_load``, 281.2 to 259.5
+     - 21.8
+     - 38
+     - Made. The counter steps every cycle, so the slot of the load selected four or five cycles before is a fixed offset from it. A record in the status slot can only belong to the load taken four cycles before, because every older owner of the slot was cleared by its own mask cycle.
+   * - The load slot records and the registered statuses load without an enable.
+     - ``grt_sched_load``, 259.5 to 255.6
+     - 3.8
+     - 0
+     - Made.
+   * - Each queue source keeps two bits per load port (the loads selected four and five cycles before) instead of the 12-bit vector, as the delay line does, and expands them with the slot counters for the select.
+     - ``grt_iq`` M0, 2,525.1 to 2,282.1
+     - 243.0
+     - 256
+     - Candidate, not made, because the queues are outside this change. Every queue must then receive the slot counters of both load ports, and the RTL that was measured has not been simulated. Over the 288 sources of the eight queues the saving would be about 2,190 µm² and 2,304 bits, scaled from M0 and not measured.
+   * - The queue source registers load every cycle instead of on write or valid.
+     - ``grt_iq`` M0, 2,525.1 to 2,428.2
+     - 96.9
+     - 0
+     - Candidate, not made, because the queues are outside this change. The snoop of a free entry then writes its own register, which nothing reads.
+   * - The queue issue register loads every cycle instead of on a select.
+     - ``grt_iq`` M0, 2,525.1 to 2,509.6
+     - 15.5
+     - 0
+     - Candidate, not made, because the queues are outside this change. The issue output then shows the payload of the last cycle while its valid bit is low.
+
+The made changes save 356.8 µm² (27%) of the wakeup unit with 96 bits and 25.6 µm² (9%) of the load unit with 38 bits, 382.4 µm² and 134 bits in all.
+They keep every rule of the scheduler specification.
+The load unit finds the same slots as before, and without the enables only registers whose valid bit is low, which are never read, take a new value.
+Note that those registers now toggle in cycles in which they hold nothing, and the dynamic power of the changes has not been measured.
+The vector-load records of the vector build keep their enable, and that change was not measured.
+
+The skid buffer of the dispatch unit loads its groups on the same kind of enable, and its 18 micro-ops of 96 payload bits each are the next candidate.
+Its saving was not measured, because the dispatch unit synthesized alone did not finish within 70 minutes on the shared machine.
