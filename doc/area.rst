@@ -518,7 +518,7 @@ Scheduler savings
 
 Each change below was synthesized with ``make area-unit`` on the unit it changes, before and after, and the table gives the difference.
 The wakeup and load units start from the same RTL as in the netlist above, and each row of a unit starts from the row before it.
-The queue figures are for the memory queue M0 (``UNIT_PARAMS="Port=grt_sched_pkg::GRT_PORT_M0"``, 2,525.1 µm² and 1,313 bits before).
+The queue figures are for the memory queue M0 (``UNIT_PARAMS="Port=grt_sched_pkg::GRT_PORT_M0"``, 2,525.1 µm² and 1,313 bits before), and for the FP queue F0 (2,797.5 µm² and 1,578 bits before) where it is named.
 
 .. list-table::
    :header-rows: 1
@@ -555,10 +555,10 @@ The queue figures are for the memory queue M0 (``UNIT_PARAMS="Port=grt_sched_pkg
      - 0
      - Made.
    * - Each queue source keeps two bits per load port (the loads selected four and five cycles before) instead of the 12-bit vector, as the delay line does, and expands them with the slot counters for the select.
-     - ``grt_iq`` M0, 2,525.1 to 2,282.1
-     - 243.0
-     - 256
-     - Candidate, not made, because the queues are outside this change. Every queue must then receive the slot counters of both load ports, and the RTL that was measured has not been simulated. Over the 288 sources of the eight queues the saving would be about 2,190 µm² and 2,304 bits, scaled from M0 and not measured.
+     - ``grt_iq`` M0, 2,525.1 to 2,282.1, and F0, 2,797.5 to 2,518.9
+     - 243.0 (M0), 278.6 (F0)
+     - 256 (M0), 384 (F0)
+     - Candidate, not made, because the queues are outside this change. Every queue must then receive the slot counters of both load ports, and the RTL that was measured has not been simulated. Over the eight queues the saving would be about 2,020 µm² and 2,304 bits, taking the ALU queues as M0, which is an estimate and was not measured.
    * - The queue source registers load every cycle instead of on write or valid.
      - ``grt_iq`` M0, 2,525.1 to 2,428.2
      - 96.9
