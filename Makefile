@@ -667,21 +667,37 @@ COVERAGE_MIN := 90
 
 # Checks whose data each build merges, one line per build
 # The scheduler's scalar build takes its top-level tests and trace replays with the unit tests of
-# its queue and of its wakeup and load units.
+# its queue and of its wakeup and load units, leaving the queue tests of the vector build to that build.
+IQ_VECTOR_TESTS := random_vec random_vmem
 coverage_scalar_CHECKS := $(filter-out tbv.% sched.% schedv.% iq.% wake.% wakev.% sched_formal_sim.%,$(TEST_CHECKS))
 coverage_vector_CHECKS := $(TBV_TESTS:%=tbv.%) $(BUSY_TESTS:%=busy.%)
 coverage_sched_CHECKS = $(SCHED_TESTS:%=sched.%) $(foreach case,$(CASES_INT) $(CASES_FP),sched_replay.$(case)) \
-  $(IQ_TESTS:%=iq.%) $(WAKE_TESTS:%=wake.%)
+  $(addprefix iq.,$(filter-out $(IQ_VECTOR_TESTS),$(IQ_TESTS))) $(WAKE_TESTS:%=wake.%)
+# The scheduler's vector build takes its own top-level tests and vector trace replays with the unit
+# tests of the vector queues and of the vector wakeup unit, which are built with GRT_VECTOR too.
+coverage_sched_vector_CHECKS = $(SCHEDV_TESTS:%=schedv.%) $(CASES_VEC:%=schedv_replay.%) \
+  $(IQ_VECTOR_TESTS:%=iq.%) $(WAKEV_TESTS:%=wakev.%)
 COVERAGE_BUILDS = $(sort $(patsubst coverage_%_CHECKS,%,$(filter coverage_%_CHECKS,$(.VARIABLES))))
 COVERAGE_CHECKS = $(sort $(foreach build,$(COVERAGE_BUILDS),$(coverage_$(build)_CHECKS)))
+
+# Sources of the scheduler's checks, which read nothing of the rename block, and the files both share
+# A change to one block's sources then reruns only that block's checks.
+COVERAGE_SCHED_SOURCES := rtl/sched dv/sched dv/sched_unit
+COVERAGE_SCHED_OTHER := dv/sched_formal dv/pair
+COVERAGE_SHARED := rtl/grt_lint.vlt dv/grt_coverage.vlt
 
 # Run the checks without current data, then merge and check every build
 coverage:
 	@rm -rf build/results/coverage
 	@stale=$$(for check in $(COVERAGE_CHECKS); do \
 	  data=$(COVERAGE_DATA)/$$check.dat; \
-	  if [ ! -f $$data ] || [ -n "$$(find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
-	    -o -name '*.vlt' \) -newer $$data | head -n 1)" ]; then \
+	  case $$check in \
+	    sched.*|sched_replay.*|schedv.*|schedv_replay.*|iq.*|wake.*|wakev.*) \
+	      sources="$(COVERAGE_SCHED_SOURCES) $(COVERAGE_SHARED)"; prune= ;; \
+	    *) sources="rtl dv"; prune="$(foreach dir,$(COVERAGE_SCHED_SOURCES) $(COVERAGE_SCHED_OTHER),-path $(dir) -prune -o)" ;; \
+	  esac; \
+	  if [ ! -f $$data ] || [ -n "$$(find $$sources $$prune -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
+	    -o -name '*.vlt' \) -newer $$data -print | head -n 1)" ]; then \
 	    echo test-$$check; fi; done); \
 	if [ -n "$$stale" ]; then \
 	  echo "running $$(echo $$stale | wc -w) checks without current coverage data"; \

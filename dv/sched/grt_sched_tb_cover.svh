@@ -2,7 +2,12 @@
 
 // Every queue full at once behind a long integer and a long FP divide, with the skid buffer full
 class grt_sched_tb_dir_queues_full extends grt_sched_tb_directed;
-  localparam int FillUops = 2 + 2 * QueueEntries + 2 * QueueEntries + 4 * QueueEntries;
+`ifdef GRT_VECTOR
+  localparam int VectorUops = 2 * QueueEntries;
+`else
+  localparam int VectorUops = 0;
+`endif
+  localparam int FillUops = 2 + 2 * QueueEntries + 2 * QueueEntries + VectorUops + 4 * QueueEntries;
   localparam int SkidGroups = 3;
 
   grt_sched_tb_inst divides[2];
@@ -17,6 +22,12 @@ class grt_sched_tb_dir_queues_full extends grt_sched_tb_directed;
     for (int i = 0; i < 2 * QueueEntries; i++)
       void'(stream.add(GRT_CLASS_LOAD, $sformatf("%s%0d", i % 2 == 0 ? "x" : "f", 6 + i % 20), "x5"));
     for (int i = 0; i < 2 * QueueEntries; i++) void'(stream.add(GRT_CLASS_FMA, $sformatf("f%0d", 6 + i % 20), "f5", "f3"));
+`ifdef GRT_VECTOR
+    // Fill VMEM with vector loads on the quotient as base and VEC with vector-scalar arithmetic on it
+    for (int i = 0; i < QueueEntries; i++) void'(stream.add(GRT_CLASS_VLOAD, $sformatf("v%0d", 6 + i % 20), "x5"));
+    for (int i = 0; i < QueueEntries; i++)
+      void'(stream.add(GRT_CLASS_VALU, $sformatf("v%0d", 6 + i % 20), "v1", "v2", "-", "-", "x5"));
+`endif
     for (int i = 0; i < 4 * QueueEntries + SkidGroups * DispatchWidth; i++)
       void'(stream.add(GRT_CLASS_ALU, $sformatf("x%0d", 6 + i % 20), "x5", "x3"));
   endfunction

@@ -28,6 +28,30 @@ module grt_sched_cover
     input grt_sched_class_e f0_select_class_sl,
     input grt_spec_t load_all_cancel_cm,
     input grt_load_result_t [NumLoadPorts-1:0] load_iq_result_cm,
+`ifdef GRT_VECTOR
+    // Vector build
+    input logic v0_select_valid_sl,
+    input grt_sched_class_e v0_select_class_sl,
+    input logic v0_select_fp_dest_sl,
+    input logic i0_alu_ready_sl,
+    input logic v0_v2s_ready_sl,
+    input logic v0_valu_ready_sl,
+    input logic [QueueEntries-1:0] i0_valid_q,
+    input logic [QueueEntries-1:0] i0_issued_q,
+    input logic [QueueEntries-1:0] i0_ready,
+    input logic [QueueEntries-1:0] i0_class_ready,
+    input logic [QueueEntries-1:0] i0_cancel_cm,
+    input logic [QueueEntries-1:0] v0_valid_q,
+    input logic [QueueEntries-1:0] v0_issued_q,
+    input logic [QueueEntries-1:0] v0_ready,
+    input logic [QueueEntries-1:0] v0_class_ready,
+    input logic [QueueEntries-1:0] v0_cancel_cm,
+    input logic [QueueEntries-1:0] vm0_valid_q,
+    input logic [QueueEntries-1:0] vm0_cancel_cm,
+    input logic [VecLoadRecords-1:0] vload_valid_q,
+    input logic [VecLoadRecords-1:0] vload_hit,
+    input grt_rob_t [VecLoadRecords-1:0] vload_rob,
+`endif
     // Skid buffer
     input logic [SkidGroups-1:0][DispatchWidth-1:0] skid_valid_q,
     input grt_entry_t [SkidGroups-1:0][DispatchWidth-1:0] skid_entry_q,
@@ -329,6 +353,14 @@ module grt_sched_cover
   c_fp1_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_F1]);
 
+`ifdef GRT_VECTOR
+  c_vec_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_V0]);
+
+  c_vmem_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && queue_full[GRT_PORT_VM0]);
+`endif
+
   c_all_queues_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && (&queue_full));
 
@@ -374,6 +406,109 @@ module grt_sched_cover
   c_flush_older_delay :
   cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && flush_older_delay);
 
+`ifdef GRT_VECTOR
+  // ---------------------------------------------------------------------------
+  // Vector build
+
+  // V2S against the shared WB0 slots
+  // Only V2S reserves int WB0, so an I0 entry refused for its class waits for the slot of a V2S
+  // selected two cycles before. On V0 a VALU that stays eligible leaves V2S as the refused class,
+  // which an FMA selected on F0 in the cycle before holds off FP WB0.
+  logic       v2s_int_select;
+  logic [1:0] v2s_select_q;
+  logic       fma_select_q;
+  logic       i0_wb0_refused;
+  logic       v2s_wb0_refused;
+
+  // A V2S without an FP destination takes int WB0
+  assign v2s_int_select = v0_select_valid_sl && v0_select_class_sl == GRT_CLASS_V2S
+      && !v0_select_fp_dest_sl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v2s_select_q <= '0;
+      fma_select_q <= 1'b0;
+    end else begin
+      v2s_select_q <= {v2s_select_q[0], v2s_int_select};
+      fma_select_q <= f0_select_valid_sl && f0_select_class_sl == GRT_CLASS_FMA;
+    end
+  end
+
+  assign i0_wb0_refused = v2s_select_q[1] && !i0_alu_ready_sl
+      && (i0_valid_q & ~i0_issued_q & i0_ready & ~i0_class_ready & ~i0_cancel_cm) != '0;
+  assign v2s_wb0_refused = fma_select_q && !v0_v2s_ready_sl && v0_valu_ready_sl
+      && (v0_valid_q & ~v0_issued_q & v0_ready & ~v0_class_ready & ~v0_cancel_cm) != '0;
+
+  c_v2s_int_wb0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && i0_wb0_refused);
+
+  c_fma_v2s_fp_wb0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && v2s_wb0_refused);
+
+  // Vector-load records
+  logic vload_squash;
+
+  always_comb begin
+    vload_squash = 1'b0;
+    for (int record = 0; record < VecLoadRecords; record++) begin
+      vload_squash |= vload_valid_q[record] && squashed(vload_rob[record], sched_all_squash_ex);
+    end
+  end
+
+  c_vector_load_notice :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && vload_hit != '0);
+
+  c_vector_load_records_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && (&vload_valid_q));
+
+  c_squash_vector_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && vload_squash);
+
+  // Cancel against a vector micro-op in the VEC or VMEM queue or on its issue output
+  // Vector micro-ops take a load's bit only through a scalar source, such as the base of a vector load.
+  logic cancel_vector;
+
+  always_comb begin
+    cancel_vector = (v0_valid_q & v0_cancel_cm) != '0 || (vm0_valid_q & vm0_cancel_cm) != '0;
+    for (int port = int'(GRT_PORT_V0); port <= int'(GRT_PORT_VM0); port++) begin
+      cancel_vector |= sched_exec_issue_is[port].valid
+          && (sched_exec_issue_is[port].spec & load_all_cancel_cm) != '0;
+    end
+  end
+
+  c_cancel_vector :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && cancel_vector);
+
+  // Indexed store on VM0 with its vector index and data
+  logic indexed_store;
+
+  assign indexed_store = sched_exec_issue_is[GRT_PORT_VM0].valid
+      && sched_exec_issue_is[GRT_PORT_VM0].op_class == GRT_CLASS_VSTORE
+      && sched_exec_issue_is[GRT_PORT_VM0].src[1].valid
+      && sched_exec_issue_is[GRT_PORT_VM0].src[1].domain == GRT_SCHED_VEC
+      && sched_exec_issue_is[GRT_PORT_VM0].src[2].valid;
+
+  c_indexed_store :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && indexed_store);
+
+  // Redirect or flush that drops a held vector micro-op
+  logic skid_vector_squash;
+
+  always_comb begin
+    skid_vector_squash = 1'b0;
+    for (int group = 0; group < SkidGroups; group++) begin
+      for (int slot = 0; slot < DispatchWidth; slot++) begin
+        skid_vector_squash |= skid_valid_q[group][slot]
+            && skid_entry_q[group][slot].op_class >= GRT_CLASS_VALU
+            && squashed(skid_entry_q[group][slot].rob, sched_all_squash_ex);
+      end
+    end
+  end
+
+  c_squash_skid_vector :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settled_q && skid_vector_squash);
+`endif
+
 endmodule
 
 bind grt_sched grt_sched_cover u_grt_sched_cover (
@@ -397,6 +532,30 @@ bind grt_sched grt_sched_cover u_grt_sched_cover (
     .f0_select_class_sl(iq_wake_select_sl[grt_sched_pkg::GRT_PORT_F0].op_class),
     .load_all_cancel_cm(load_all_cancel_cm),
     .load_iq_result_cm(load_iq_result_cm),
+`ifdef GRT_VECTOR
+    .v0_select_valid_sl(iq_wake_select_sl[grt_sched_pkg::GRT_PORT_V0].valid),
+    .v0_select_class_sl(iq_wake_select_sl[grt_sched_pkg::GRT_PORT_V0].op_class),
+    .v0_select_fp_dest_sl(iq_wake_select_sl[grt_sched_pkg::GRT_PORT_V0].dest.valid
+        && iq_wake_select_sl[grt_sched_pkg::GRT_PORT_V0].dest.domain == grt_sched_pkg::GRT_SCHED_FP),
+    .i0_alu_ready_sl(wake_iq_class_ready_sl[grt_sched_pkg::GRT_PORT_I0][grt_sched_pkg::GRT_CLASS_ALU]),
+    .v0_v2s_ready_sl(wake_iq_class_ready_sl[grt_sched_pkg::GRT_PORT_V0][grt_sched_pkg::GRT_CLASS_V2S]),
+    .v0_valu_ready_sl(wake_iq_class_ready_sl[grt_sched_pkg::GRT_PORT_V0][grt_sched_pkg::GRT_CLASS_VALU]),
+    .i0_valid_q(g_queue[0].u_grt_iq.entry_valid_q),
+    .i0_issued_q(g_queue[0].u_grt_iq.entry_issued_q),
+    .i0_ready(g_queue[0].u_grt_iq.entry_ready),
+    .i0_class_ready(g_queue[0].u_grt_iq.entry_class_ready),
+    .i0_cancel_cm(g_queue[0].u_grt_iq.entry_cancel_cm),
+    .v0_valid_q(g_queue[8].u_grt_iq.entry_valid_q),
+    .v0_issued_q(g_queue[8].u_grt_iq.entry_issued_q),
+    .v0_ready(g_queue[8].u_grt_iq.entry_ready),
+    .v0_class_ready(g_queue[8].u_grt_iq.entry_class_ready),
+    .v0_cancel_cm(g_queue[8].u_grt_iq.entry_cancel_cm),
+    .vm0_valid_q(g_queue[9].u_grt_iq.entry_valid_q),
+    .vm0_cancel_cm(g_queue[9].u_grt_iq.entry_cancel_cm),
+    .vload_valid_q(u_grt_sched_wake.vload_valid_q),
+    .vload_hit(u_grt_sched_wake.vload_hit),
+    .vload_rob(u_grt_sched_wake.vload_rob),
+`endif
     .skid_valid_q(u_grt_sched_dispatch.skid_valid_q),
     .skid_entry_q(u_grt_sched_dispatch.skid_entry_q),
     .queue_request_sl({
