@@ -98,7 +98,8 @@ The stage first builds and runs an unmutated reference with every module in its 
 Each copy then starts from the reference objects, and make recompiles only the files that the fault changed, which is usually one module.
 A fault that adds or removes a member of a module class changes a header that every file includes, so that row recompiles the whole testbench.
 
-`make coverage` merges the coverage data that `make test` writes, for the scalar and vector builds of the rename block and for the scalar build of the scheduler, and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
+`make coverage` merges the coverage data that `make test` writes, for the scalar and vector builds of the rename block and of the scheduler, and checks the figures and cover points (see [dv/README.rst](dv/README.rst)).
+It runs again only the checks whose data is older than a source of their own block, so a change to the scheduler does not rerun the rename block's checks.
 `make formal` runs the bounded SymbiYosys proofs of the rename block's narrow formal configuration and of the scheduler's small configuration, with the deliberate test bug of each proof (see [doc/formal.rst](doc/formal.rst)).
 
 ### Release checks
@@ -215,7 +216,8 @@ It also runs the pairing test, in which the rename block's dispatch output feeds
 The rename testbench's reference model checks every renamed group, the scheduler testbench's model checks every select, mask and wakeup, and every retired value is compared with the Spike trace or the random stream's architectural model.
 You run one of them with `make JOBS=2 test-pair.sort`.
 `make lint` and `make elab` include the scheduler as the builds `sched` and `sched_vector`, and `make mutants` runs its own table.
-`make coverage` merges the `sched.*`, `sched_replay.*`, `iq.*` and `wake.*` checks as the build `sched` and checks the figures of every scheduler unit and the cover points of its test plan, which are bound into `grt_sched` from `rtl/sched/checkers/grt_sched_cover.sv`.
+`make coverage` merges the checks of the scalar build (`sched.*`, `sched_replay.*`, `wake.*` and the `iq.*` tests of the scalar queues) as the build `sched`, and those of the vector build (`schedv.*`, `schedv_replay.*`, `wakev.*`, `iq.random_vec` and `iq.random_vmem`) as the build `sched_vector`.
+In each build it checks the figures of every scheduler unit and the cover points of the test plan, which are bound into `grt_sched` from `rtl/sched/checkers/grt_sched_cover.sv`.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 `make formal-sched` runs the scheduler's bounded formal proofs and their deliberate test bugs, which are also part of `make formal`, and `make test` runs the random simulation of their harness (`sched_formal_sim.random`, see [doc/formal.rst](doc/formal.rst)).
 
@@ -232,9 +234,10 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
 | Top-level checks of the vector build | every one | 32 of 32 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all of at least 30, at most two waived with a reason | 33 of 35 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
-| Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit | 99.0% (204/206), every unit at least 97.0% (`grt_sched` has no point of its own) | `make coverage` (`coverage.sched`) |
-| Branch points of the scheduler's RTL covered, same tests | at least 90% in total and per unit | 97.3% (146/150), every unit at least 94.8% | `make coverage` (`coverage.sched`) |
-| Cover points of the scheduler's test plan hit | every one, at the top level | 24 of 24 | `make coverage` (`coverage.sched`) |
+| Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit, in each build | scalar 99.0% (203/205), every unit at least 98.5% (`grt_sched` has no point of its own); vector 100% (210/210) | `make coverage-report.sched`, `make coverage-report.sched_vector` (`coverage.sched`, `coverage.sched_vector`) |
+| Branch points of the scheduler's RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 99.3% (133/134), every unit at least 98.0%; vector 99.3% (151/152), every unit at least 98.0% | `make coverage-report.sched`, `make coverage-report.sched_vector` (`coverage.sched`, `coverage.sched_vector`) |
+| Cover points of the scheduler's test plan hit | every one, at the top level, in each build | scalar 24 of 24; vector 34 of 34, the scalar points with `c_vec_full`, `c_vmem_full` and eight vector points (V2S against int WB0 and against FP WB0, a vector-load notice, all four vector-load records held, a squashed vector-load record, an indexed store, a squash of a held vector micro-op, a cancel that meets a vector micro-op) | `make coverage-report.sched`, `make coverage-report.sched_vector` (`coverage.sched`, `coverage.sched_vector`) |
+| Wall time of the scheduler's coverage checks | none | 41 min 46 s for the 91 checks of both builds, seed 1, with the builds of their nine testbenches, at a load average of 22 to 31 | `make JOBS=3 COVERAGE=1 test-<check>` for each check of both builds |
 
 Both measurement tests count every idle issue slot (one port in one select cycle) by its cause in the testbench's model.
 In `sched.perf_wide` all 4,112 idle slots of 16,160 found no waiting entry in their queue, and dispatch ready was low in 11 cycles of the run. In `sched.perf_issue` 3,512 of the 5,429 idle slots had no entry, 1,468 had entries whose sources were not ready, and 449 were held by a reserved writeback slot (int WB2 on I2, int WB3 on I3 and FP WB1 on F1), with no slot lost to a cancel or a busy divider.
@@ -290,6 +293,7 @@ The release has the following limits, each described under known issues:
 | No vector pairing test | The pairing test runs the scalar builds of both blocks only. No `pairv.*` test over `CASES_VEC` exists. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. Only `progress` reaches the cancel mask of a load's status (cycle 10) and the replay (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are checked only by the random simulation `sched_formal_sim.random`. Only the age-matrix order and the oldest-request grant are proved unbounded, by k-induction (`formal_sched.age_induction`). The induction step of `wb` failed in two attempts, the first without and the second with one strengthening invariant, and the induction runs of `track`, `wakeup` and `progress`, which have none, were not run. Of the deeper bounded runs of `make formal-deep`, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. These runs are listed in `KNOWN_ISSUES`. See [doc/formal.rst](doc/formal.rst). |
+| Full coverage run not measured with the scheduler's vector build | The scheduler's two coverage builds were measured from their own checks, each run with `COVERAGE=1`, and then merged with `make coverage-report.sched` and `make coverage-report.sched_vector`. A full `make JOBS=3 coverage` from no data was stopped after 78 minutes, at a load average of about 30, while it was still building the 16 testbenches. The rename block's checks were therefore not rerun with this change, `make coverage` itself has not passed in one run with both scheduler builds, and the wall time of the whole run is not known. The rename block's figures above are from earlier runs. |
 | Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
