@@ -15,10 +15,13 @@ progress progress_bmc yi
 progress_bug progress_bmc yi
 progress_deep progress_bmc yi
 age_induction yi
-track_induction bz
+track_induction yi
 wb_induction yi
 wakeup_induction yi
 progress_induction yi
+cover_8 cover
+cover_10 cover
+cover_12 cover
 
 [options]
 track: mode bmc
@@ -61,23 +64,30 @@ wakeup_induction: mode prove
 wakeup_induction: depth 4
 progress_induction: mode prove
 progress_induction: depth 4
+cover: mode cover
+cover_8: depth 8
+cover_10: depth 10
+cover_12: depth 12
 
 [engines]
 bz: smtbmc bitwuzla
+cover: smtbmc yices
 yi: smtbmc yices
 
 [script]
 track_bmc: read_slang -D GRT_SCHED_FORMAL_TRACK -f sched_formal.f
 age_bmc: read_slang -D GRT_SCHED_FORMAL_AGE -f sched_formal.f
 age_induction: read_slang -D GRT_SCHED_FORMAL_AGE -D GRT_SCHED_FORMAL_INDUCTION -f sched_formal.f
-track_induction: read_slang -D GRT_SCHED_FORMAL_TRACK -D GRT_SCHED_FORMAL_INDUCTION -f sched_formal.f
-wb_induction: read_slang -D GRT_SCHED_FORMAL_WB -D GRT_SCHED_FORMAL_INDUCTION -f sched_formal.f
-wakeup_induction: read_slang -D GRT_SCHED_FORMAL_WAKEUP -D GRT_SCHED_FORMAL_INDUCTION -f sched_formal.f
-progress_induction: read_slang -D GRT_SCHED_FORMAL_PROGRESS -D GRT_SCHED_FORMAL_INDUCTION -f sched_formal.f
+track_induction: read_slang -D GRT_SCHED_FORMAL_TRACK -D GRT_SCHED_FORMAL_INDUCTION -D GRT_SCHED_FORMAL_LEMMAS -f sched_formal.f
+wb_induction: read_slang -D GRT_SCHED_FORMAL_WB -D GRT_SCHED_FORMAL_INDUCTION -D GRT_SCHED_FORMAL_LEMMAS -f sched_formal.f
+wakeup_induction: read_slang -D GRT_SCHED_FORMAL_WAKEUP -D GRT_SCHED_FORMAL_INDUCTION -D GRT_SCHED_FORMAL_LEMMAS -D GRT_SCHED_FORMAL_PRODUCERS -f sched_formal.f
+progress_induction: read_slang -D GRT_SCHED_FORMAL_PROGRESS -D GRT_SCHED_FORMAL_AGE -D GRT_SCHED_FORMAL_INDUCTION -D GRT_SCHED_FORMAL_LEMMAS -D GRT_SCHED_FORMAL_PRODUCERS -f sched_formal.f
 wb_bmc: read_slang -D GRT_SCHED_FORMAL_WB -f sched_formal.f
 wakeup_bmc: read_slang -D GRT_SCHED_FORMAL_WAKEUP -f sched_formal.f
 progress_bmc: read_slang -D GRT_SCHED_FORMAL_PROGRESS -f sched_formal.f
+cover: read_slang -D GRT_SCHED_FORMAL_COVER -f sched_formal.f
 prep -top grt_sched_formal_harness
+memory_map -rom-only
 
 [files]
 sched_formal.f

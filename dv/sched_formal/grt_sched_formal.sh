@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# Run one scheduler formal check, or one deliberate test bug that must make its proof fail
+# Run one scheduler formal check, one deliberate test bug that must make its proof fail, or the
+# cover statements to one depth
 set -u
 
-usage='usage: grt_sched_formal.sh proof|bug CHECK'
+usage='usage: grt_sched_formal.sh proof|bug CHECK | cover DEPTH'
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mode=${1:?$usage}
 check=${2:?$usage}
@@ -11,19 +12,33 @@ tree=$root
 sby_file=$root/dv/sched_formal/grt_sched_formal.sby
 case $mode in
   proof|bug) ;;
+  cover)
+    # List the first step of every cover statement, or that it is not reached
+    task=cover_$check
+    grep -q "^$task: depth" "$sby_file" || { echo "no cover task $task in $sby_file"; exit 2; }
+    rm -rf "$work"
+    mkdir -p "$work"
+    echo "running the cover statements to depth $check"
+    (cd "$root/dv/sched_formal" && TMPDIR=/tmp sby -f grt_sched_formal.sby "$task" -d "$work/sby")
+    log=$work/sby/logfile.txt
+    [ -f "$log" ] || { echo "no sby log"; exit 1; }
+    grep -Eq 'DONE \((PASS, rc=0|FAIL, rc=2)\)' "$log" || { echo "cover run did not finish"; exit 1; }
+    grep -Eo '(Reached|Unreached) cover statement.*' "$log" | sort -u
+    exit 0 ;;
   *) echo "$usage"; exit 2 ;;
 esac
 
 # Name the bug of each property and the assertions that must catch it
 # A deeper or induction task shares the bug of its bounded task, and an induction task runs with it
-# in its own mode.
+# in its own mode. An induction step can fail first on a strengthening invariant of the property
+# (l_<property>_), which also counts as caught.
 base=${check%_induction}
 case ${base%_deep} in
   track)
     file=rtl/sched/grt_sched_dispatch.sv
     old='skid_remain_qw[0] = skid_live_qw[0] & ~slot_written_qw;'
     new='skid_remain_qw[0] = skid_live_qw[0];'
-    catch='a_track_' ;;
+    catch='[al]_track_' ;;
   age)
     file=rtl/sched/grt_iq_age.sv
     old='iq_age_write_first_qw[row] || iq_age_write_second_qw[row] ||
@@ -34,18 +49,18 @@ case ${base%_deep} in
     file=rtl/sched/grt_sched_wake.sv
     old="reserve_d[d][w] = reserve_t'(reserve_q[d][w][ReserveBits:2]);"
     new="reserve_d[d][w] = '0;"
-    catch='a_wb_' ;;
+    catch='[al]_wb_' ;;
   wakeup)
     file=rtl/sched/grt_sched_wake.sv
     old='delay_d[k][d][w] = age(delay_now[k-1][d][w], load_wake_cancel_cm, load_wake_confirm_cm,
                                  sched_wake_squash_ex);'
     new="delay_d[k][d][w] = age(delay_now[k-1][d][w], load_wake_cancel_cm, load_wake_confirm_cm, '0);"
-    catch='a_wakeup_' ;;
+    catch='[al]_wakeup_' ;;
   progress)
     file=rtl/sched/grt_iq.sv
     old='if (j != i) entry_grant_sl[i] &= !(entry_request_sl[j] && entry_older_qw[j][i]);'
     new='if (j != i) entry_grant_sl[i] &= !(entry_request_sl[j] && entry_older_qw[i][j]);'
-    catch='a_progress' ;;
+    catch='[al]_progress' ;;
   *) echo "unknown check $check"; exit 2 ;;
 esac
 task=$check

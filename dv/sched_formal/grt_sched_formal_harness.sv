@@ -20,9 +20,11 @@ module grt_sched_formal_harness
 );
 
   localparam int unsigned SkidGroups = 3;
+  localparam int unsigned SkidCountBits = $clog2(SkidGroups + 1);
   localparam int unsigned CountBits = 6;
   localparam int unsigned WaitBits = $clog2(QueueEntries + 1);
   localparam int unsigned LoadStages = 3;
+  localparam int unsigned RobWindow = 128;
 
   typedef logic [CountBits-1:0] count_t;
   typedef logic [NumDomains-1:0][FormalTags-1:0] tag_mask_t;
@@ -85,6 +87,12 @@ module grt_sched_formal_harness
   logic       [NumDomains-1:0][FormalTags-1:0] tag_cool_q;
   grt_rob_t   [NumDomains-1:0][FormalTags-1:0] tag_owner_q;
 
+  // Reorder-buffer window
+  // Dispatch holds while a micro-op in the skid buffer or a queue, or the watched one before it
+  // retires, lies more than RobWindow - DispatchWidth indices back. The reorder buffer would stall
+  // there too, and without the rule an index could come round again while its micro-op waits.
+  logic rob_room;
+
   // ---------------------------------------------------------------------------
   // Dispatch
   // Every slot is formed from the choice and kept only where the neighbours' rules allow it.
@@ -94,7 +102,7 @@ module grt_sched_formal_harness
   logic       [           2:0]                 dispatch_count_dp;
   logic                                        dispatch_accept_dp;
 
-  assign dispatch_sched_valid_dp = choice_i.dispatch_valid && ready_q;
+  assign dispatch_sched_valid_dp = choice_i.dispatch_valid && ready_q && rob_room;
   assign dispatch_accept_dp = dispatch_sched_valid_dp && !squash_any;
 
   always_comb begin
@@ -417,6 +425,7 @@ module grt_sched_formal_harness
   logic     [ NumQueues-1:0][ QueueEntries-1:0]                   queue_request;
   logic     [ NumQueues-1:0][ QueueEntries-1:0]                   queue_grant;
   logic     [ NumQueues-1:0][ QueueEntries-1:0][QueueEntries-1:0] queue_older;
+  logic     [ NumQueues-1:0][ QueueEntries-1:0]                   queue_write;
   logic     [SkidGroups-1:0][DispatchWidth-1:0]                   skid_valid;
   grt_rob_t [SkidGroups-1:0][DispatchWidth-1:0]                   skid_rob;
 
@@ -428,6 +437,7 @@ module grt_sched_formal_harness
     assign queue_request[q] = u_grt_sched.g_queue[q].u_grt_iq.entry_request_sl;
     assign queue_grant[q]   = u_grt_sched.g_queue[q].u_grt_iq.entry_grant_sl;
     assign queue_older[q]   = u_grt_sched.g_queue[q].u_grt_iq.entry_older_qw;
+    assign queue_write[q]   = u_grt_sched.g_queue[q].u_grt_iq.entry_write_qw;
   end
 
   always_comb begin
@@ -505,6 +515,41 @@ module grt_sched_formal_harness
       watch_q <= dispatch_sched_uop_dp[choice_i.watch_slot];
     end
   end
+
+  // Distance of each held index behind the next one
+  function automatic grt_rob_t rob_distance(grt_rob_t rob);
+    return rob_next_q - rob;
+  endfunction
+
+  function automatic logic rob_far(grt_rob_t rob);
+    return rob_distance(rob) > grt_rob_t'(RobWindow - DispatchWidth);
+  endfunction
+
+  function automatic logic rob_outside(grt_rob_t rob);
+    return rob_distance(rob) == '0 || rob_distance(rob) > grt_rob_t'(RobWindow);
+  endfunction
+
+  logic held_far;
+  logic held_outside;
+
+  always_comb begin
+    held_far = (watch_state_q == WATCH_LIVE || watch_state_q == WATCH_DONE) && rob_far(watch_q.rob);
+    held_outside = 1'b0;
+    for (int unsigned g = 0; g < SkidGroups; g++) begin
+      for (int unsigned s = 0; s < DispatchWidth; s++) begin
+        held_far |= skid_valid[g][s] && rob_far(skid_rob[g][s]);
+        held_outside |= skid_valid[g][s] && rob_outside(skid_rob[g][s]);
+      end
+    end
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned i = 0; i < QueueEntries; i++) begin
+        held_far |= queue_valid[q][i] && rob_far(queue_rob[q][i]);
+        held_outside |= queue_valid[q][i] && rob_outside(queue_rob[q][i]);
+      end
+    end
+  end
+
+  assign rob_room = !held_far;
 
   // Execution of the watched micro-op
   // The countdown runs from the issue output to the writeback slot. A divide waits for its notice
@@ -650,6 +695,85 @@ module grt_sched_formal_harness
   `GRT_SCHED_CHECK(
       a_track_once,
       watch_releases <= count_t'(watch_state_q == WATCH_LIVE) || watch_state_q == WATCH_IDLE || watch_state_q == WATCH_OVER)
+
+`ifdef GRT_SCHED_FORMAL_LEMMAS
+  // Tie the reorder-buffer window and the skid occupancy to the block
+  logic [SkidCountBits-1:0] skid_groups;
+
+  always_comb begin
+    skid_groups = '0;
+    for (int unsigned g = 0; g < SkidGroups; g++) begin
+      skid_groups += SkidCountBits'(skid_valid[g] != '0);
+    end
+  end
+
+  // Name only classes of the class table in the skid buffer
+  logic skid_class_wrong;
+
+  always_comb begin
+    skid_class_wrong = 1'b0;
+    for (int unsigned g = 0; g < SkidGroups; g++) begin
+      for (int unsigned s = 0; s < DispatchWidth; s++) begin
+        skid_class_wrong |= skid_valid[g][s]
+            && u_grt_sched.u_grt_sched_dispatch.skid_entry_q[g][s].op_class >= grt_sched_class_e'(NumClasses);
+      end
+    end
+  end
+
+  `GRT_SCHED_CHECK(l_track_class, !skid_class_wrong)
+  `GRT_SCHED_CHECK(l_track_window, !held_outside)
+  `GRT_SCHED_CHECK(
+      l_track_watch_window,
+      !(watch_state_q == WATCH_LIVE || watch_state_q == WATCH_DONE) || !rob_outside(watch_q.rob))
+  `GRT_SCHED_CHECK(l_track_skid_count,
+                   skid_groups == u_grt_sched.u_grt_sched_dispatch.skid_count_q)
+  `GRT_SCHED_CHECK(l_track_ready, ready_q == u_grt_sched.u_grt_sched_dispatch.dispatch_ready_q)
+  `GRT_SCHED_CHECK(l_track_room, !ready_q || skid_groups < SkidCountBits'(SkidGroups))
+
+  // Hold every index in one place only, and keep each queue's free count exact
+  localparam int unsigned Places = SkidGroups * DispatchWidth + NumQueues * QueueEntries;
+
+  logic     [Places-1:0] place_valid;
+  grt_rob_t [Places-1:0] place_rob;
+  logic                  place_twice;
+  logic                  free_wrong;
+
+  always_comb begin
+    for (int unsigned g = 0; g < SkidGroups; g++) begin
+      for (int unsigned s = 0; s < DispatchWidth; s++) begin
+        place_valid[g*DispatchWidth+s] = skid_valid[g][s];
+        place_rob[g*DispatchWidth+s]   = skid_rob[g][s];
+      end
+    end
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned i = 0; i < QueueEntries; i++) begin
+        place_valid[SkidGroups*DispatchWidth+q*QueueEntries+i] = queue_valid[q][i];
+        place_rob[SkidGroups*DispatchWidth+q*QueueEntries+i]   = queue_rob[q][i];
+      end
+    end
+    place_twice = 1'b0;
+    for (int unsigned a = 0; a < Places; a++) begin
+      for (int unsigned b = a + 1; b < Places; b++) begin
+        place_twice |= place_valid[a] && place_valid[b] && place_rob[a] == place_rob[b];
+      end
+    end
+  end
+
+  always_comb begin
+    free_wrong = 1'b0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      grt_entry_count_t free;
+      free = '0;
+      for (int unsigned i = 0; i < QueueEntries; i++) begin
+        free += grt_entry_count_t'(!queue_valid[q][i]);
+      end
+      free_wrong |= free != sched_status_free_qw[q];
+    end
+  end
+
+  `GRT_SCHED_CHECK(l_track_distinct, !place_twice)
+  `GRT_SCHED_CHECK(l_track_free, !free_wrong)
+`endif
 `endif
 
 `ifdef GRT_SCHED_FORMAL_AGE
@@ -708,20 +832,69 @@ module grt_sched_formal_harness
 
   `GRT_SCHED_CHECK(a_wb_single, !wb_clash)
 
-`ifdef GRT_SCHED_FORMAL_INDUCTION
-  // A divide that the harness holds is the one in the divider record, with its load bits resolved
+`ifdef GRT_SCHED_FORMAL_LEMMAS
+  // A divide that the harness holds is the one in the divider record
+  // The record drops its load bits after the mask cycle of its select, and the harness keeps
+  // them, so only the harness can drop the divide first.
   logic divide_wrong;
 
   always_comb begin
     divide_wrong = 1'b0;
     for (int unsigned i = 0; i < NumDividers; i++) begin
       divide_wrong |= divide_valid_q[i] && (!u_grt_sched.u_grt_sched_wake.divide_valid_q[i]
-          || u_grt_sched.u_grt_sched_wake.divide_q[i].rob != divide_rob_q[i]
-          || u_grt_sched.u_grt_sched_wake.divide_q[i].source != '0 || divide_spec_q[i] != '0);
+          || u_grt_sched.u_grt_sched_wake.divide_q[i].rob != divide_rob_q[i]);
+    end
+  end
+
+  // Every counted result of a shared writeback port holds its slot in the reservations
+  // The writeback ports of the loads take results from their own port only and are left out.
+  typedef int unsigned load_table_t[NumDomains][WbPorts];
+
+  function automatic logic load_wb(load_table_t table_in, int unsigned domain, int unsigned wb);
+    return table_in[domain][wb] < NumLoadPorts;
+  endfunction
+
+  logic [NumDomains-1:0][WbPorts-1:0][3:0] issue_claim;
+  logic                                    reserve_wrong;
+  logic                                    future_clash;
+
+  always_comb begin
+    issue_claim = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      grt_sched_issue_t  issue;
+      int unsigned       latency;
+      int unsigned       wb;
+      grt_sched_domain_e domain;
+      issue = sched_exec_issue_is[p];
+      latency = class_latency(issue.op_class);
+      wb = result_wb_port(grt_sched_port_e'(p), issue.op_class, issue.dest.domain);
+      domain = ClassByDest[issue.op_class] ? issue.dest.domain :
+          grt_sched_domain_e'(ClassDomain[issue.op_class]);
+      if (issue.valid && issue.dest.valid && latency > 0 && wb < WbPorts) begin
+        issue_claim[domain][wb][latency-1] = 1'b1;
+      end
+    end
+    reserve_wrong = 1'b0;
+    future_clash  = 1'b0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned w = 0; w < WbPorts; w++) begin
+        for (int unsigned k = 1; k < 4; k++) begin
+          if (!load_wb(BusLoadPort, d, w)) begin
+            reserve_wrong |= issue_claim[d][w][k] && !u_grt_sched.u_grt_sched_wake.reserve_q[d][w][k];
+            if (k < 3) begin
+              reserve_wrong |= result_pending_q[d][w][k] != '0
+                  && !u_grt_sched.u_grt_sched_wake.reserve_q[d][w][k];
+            end
+          end
+          future_clash |= 3'(k < 3 ? result_pending_q[d][w][k] : 2'd0) + 3'(result_claim[d][w][k]) > 3'd1;
+        end
+      end
     end
   end
 
   `GRT_SCHED_CHECK(l_wb_divide_record, !divide_wrong)
+  `GRT_SCHED_CHECK(l_wb_reserve, !reserve_wrong)
+  `GRT_SCHED_CHECK(l_wb_future, !future_clash)
 `endif
 `endif
 
@@ -750,6 +923,61 @@ module grt_sched_formal_harness
 
   `GRT_SCHED_CHECK(a_wakeup_pending, !wakeup_wrong)
   `GRT_SCHED_CHECK(a_wakeup_exact, !watch_owns_tag || watch_woken == watch_expect_q)
+
+`ifdef GRT_SCHED_FORMAL_LEMMAS
+  // Tie the delay line to the harness's tags and to the watched micro-op's writeback
+  // The second stage of the watched micro-op is compared after this cycle's cancel, because a
+  // load that misses is in that stage in its mask cycle but has no writeback.
+  localparam int unsigned DelayLast = DelayStages - 1;
+
+  logic                           line_wrong;
+  logic                           line_twice;
+  logic [DelayStages-1:0]         line_watch;
+
+  always_comb begin
+    grt_sched_tag_t other;
+    other = '0;
+    line_wrong = 1'b0;
+    line_twice = 1'b0;
+    line_watch = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned w = 0; w < WbPorts; w++) begin
+        for (int unsigned k = 0; k < DelayStages; k++) begin
+          logic           valid;
+          grt_sched_tag_t tag;
+          valid = u_grt_sched.u_grt_sched_wake.delay_valid_q[k][d][w];
+          tag = (k < DelayLast) ? u_grt_sched.u_grt_sched_wake.delay_q[k][d][w].tag :
+              u_grt_sched.u_grt_sched_wake.delay_last_tag_q[d][w];
+          if (valid) begin
+            line_wrong |= tag >= grt_sched_tag_t'(FormalTags);
+            line_wrong |= tag_state_q[d][formal_tag_t'(tag)] != TAG_PENDING;
+            if (k < DelayLast) begin
+              line_wrong |= tag_owner_q[d][formal_tag_t'(tag)]
+                  != u_grt_sched.u_grt_sched_wake.delay_q[k][d][w].rob;
+            end
+            line_watch[k] |= watch_owns_tag && d == int'(watch_q.dest.domain) && tag == watch_q.dest.tag
+                && !(|(u_grt_sched.u_grt_sched_wake.delay_now[k][d][w].spec & sched_exec_cancel_cm));
+
+            // Compare with every later entry of the domain
+            for (int unsigned v = 0; v < WbPorts; v++) begin
+              for (int unsigned m = 0; m < DelayStages; m++) begin
+                other = (m < DelayLast) ? u_grt_sched.u_grt_sched_wake.delay_q[m][d][v].tag :
+                    u_grt_sched.u_grt_sched_wake.delay_last_tag_q[d][v];
+                if ((m * WbPorts + v) > (k * WbPorts + w)) begin
+                  line_twice |= u_grt_sched.u_grt_sched_wake.delay_valid_q[m][d][v] && other == tag;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  `GRT_SCHED_CHECK(l_wakeup_line, !line_wrong)
+  `GRT_SCHED_CHECK(l_wakeup_unique, !line_twice)
+  `GRT_SCHED_CHECK(l_wakeup_watch, !watch_owns_tag || line_watch[1] == watch_written_q)
+`endif
 `endif
 
 `ifdef GRT_SCHED_FORMAL_PROGRESS
@@ -783,6 +1011,458 @@ module grt_sched_formal_harness
   end
 
   `GRT_SCHED_CHECK(a_progress, !wait_long)
+
+`ifdef GRT_SCHED_FORMAL_LEMMAS
+  // Cycles since each entry's last grant, saturating at GrantGap and restarted by a write
+  localparam int unsigned GrantGap = QueueEntries - 1;
+
+  logic [NumQueues-1:0][QueueEntries-1:0][WaitBits-1:0] granted_q;
+  logic                                                 regrant_early;
+  logic                                                 wait_unbacked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= {NumQueues * QueueEntries{WaitBits'(GrantGap)}};
+    end else begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        for (int unsigned i = 0; i < QueueEntries; i++) begin
+          if (queue_grant[q][i]) begin
+            granted_q[q][i] <= '0;
+          end else if (queue_write[q][i]) begin
+            granted_q[q][i] <= WaitBits'(GrantGap);
+          end else if (granted_q[q][i] < WaitBits'(GrantGap)) begin
+            granted_q[q][i] <= granted_q[q][i] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // An entry that has waited w cycles has at most QueueEntries - 1 - w older entries left that
+  // were not granted in those cycles
+  always_comb begin
+    regrant_early = 1'b0;
+    wait_unbacked = 1'b0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned i = 0; i < QueueEntries; i++) begin
+        logic [WaitBits-1:0] left;
+        regrant_early |= queue_grant[q][i] && granted_q[q][i] != WaitBits'(GrantGap);
+        regrant_early |= granted_q[q][i] > WaitBits'(GrantGap);
+        left = '0;
+        for (int unsigned j = 0; j < QueueEntries; j++) begin
+          left += WaitBits'(j != i && queue_valid[q][j] && queue_older[q][j][i]
+              && granted_q[q][j] >= wait_q[q][i]);
+        end
+        wait_unbacked |= wait_q[q][i] != '0 && left + wait_q[q][i] > WaitBits'(QueueEntries - 1);
+      end
+    end
+  end
+
+  // Shadow slots of the loads in the status pipeline follow the slot counter
+  logic slot_wrong;
+
+  always_comb begin
+    slot_wrong = 1'b0;
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      grt_shadow_slot_t slot;
+      slot = u_grt_sched.u_grt_sched_load.slot_q[p];
+      slot_wrong |= slot >= grt_shadow_slot_t'(ShadowSlots);
+      for (int unsigned k = 0; k < 4; k++) begin
+        slot_wrong |= u_grt_sched.u_grt_sched_load.track_q[p][k].valid
+            && u_grt_sched.u_grt_sched_load.track_q[p][k].slot
+            != grt_shadow_slot_t'((int'(slot) + ShadowSlots - 1 - k) % ShadowSlots);
+      end
+      slot_wrong |= u_grt_sched.u_grt_sched_load.status_valid_q[p]
+          && u_grt_sched.u_grt_sched_load.status_q[p].slot
+          != grt_shadow_slot_t'((int'(slot) + 1) % ShadowSlots);
+    end
+  end
+
+  `GRT_SCHED_CHECK(l_progress_slot, !slot_wrong)
+  `GRT_SCHED_CHECK(l_progress_regrant, !regrant_early)
+  `GRT_SCHED_CHECK(l_progress_wait, !wait_unbacked)
+`endif
+`endif
+
+`ifdef GRT_SCHED_FORMAL_PRODUCERS
+  // ---------------------------------------------------------------------------
+  // Producers and consumers of the harness's tags
+  // Every copy of a micro-op with a destination names a pending tag that it owns. A source that
+  // holds live vector bits for a tag has seen the tag's broadcast, and its producer can broadcast
+  // again only after a mask that also clears that source.
+
+  localparam int unsigned ViewSources = 3;
+  localparam int unsigned ViewDepth = 3;
+
+  typedef struct packed {
+    logic           valid;
+    grt_sched_tag_t tag;
+    logic           ready;
+    grt_spec_t      spec;
+  } view_source_t;
+
+  typedef int unsigned bus_table_t[NumDomains][WbPorts];
+
+  // Read a bus table for a generate condition
+  function automatic int unsigned bus_entry(bus_table_t table_in, int unsigned domain,
+                                            int unsigned wb);
+    return table_in[domain][wb];
+  endfunction
+
+  // Class of a queue's class code, in class order as the queue numbers them
+  function automatic grt_sched_class_e code_class(int unsigned queue, int unsigned code);
+    int unsigned count;
+    code_class = GRT_CLASS_ALU;
+    count = 0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      grt_queue_mask_t queues;
+      queues = class_queues(grt_sched_class_e'(c));
+      if (queues[queue]) begin
+        if (count == code) code_class = grt_sched_class_e'(c);
+        count++;
+      end
+    end
+  endfunction
+
+  // Queue entries
+  logic              [NumQueues-1:0][QueueEntries-1:0]                  queue_dest_valid;
+  grt_sched_tag_t    [NumQueues-1:0][QueueEntries-1:0]                  queue_dest_tag;
+  grt_sched_domain_e [NumQueues-1:0][QueueEntries-1:0]                  queue_dest_domain;
+  logic              [NumQueues-1:0][QueueEntries-1:0]                  queue_issued;
+  logic              [NumQueues-1:0][QueueEntries-1:0]                  queue_load;
+  logic              [NumQueues-1:0][QueueEntries-1:0]                  queue_status_wait;
+  grt_spec_t         [NumQueues-1:0][QueueEntries-1:0]                  queue_spec;
+  grt_spec_t         [NumQueues-1:0][QueueEntries-1:0]                  queue_own_bit;
+  view_source_t      [NumQueues-1:0][QueueEntries-1:0][ViewSources-1:0] queue_source;
+  grt_sched_domain_e [NumQueues-1:0][QueueEntries-1:0][ViewSources-1:0] queue_source_domain;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_entry_view
+    localparam bit IsMem = q == GRT_PORT_M0 || q == GRT_PORT_M1;
+    localparam bit IsFp = q == GRT_PORT_F0 || q == GRT_PORT_F1;
+    localparam int unsigned Sources = IsFp ? 3 : 2;
+
+    for (genvar i = 0; i < QueueEntries; i++) begin : g_entry
+      grt_sched_class_e op_class;
+      logic             domain_bit;
+
+      assign op_class = code_class(q, int'(u_grt_sched.g_queue[q].u_grt_iq.entry_fixed_q[i].code));
+      assign domain_bit = u_grt_sched.g_queue[q].u_grt_iq.entry_domain_bit_q[i];
+      assign queue_dest_valid[q][i] = u_grt_sched.g_queue[q].u_grt_iq.entry_fixed_q[i].dest_valid;
+      assign queue_dest_tag[q][i] = u_grt_sched.g_queue[q].u_grt_iq.entry_fixed_q[i].dest_tag;
+      assign queue_dest_domain[q][i] = IsMem ? (domain_bit ? GRT_SCHED_FP : GRT_SCHED_INT) :
+          grt_sched_domain_e'(ClassDomain[op_class]);
+      assign queue_issued[q][i] = u_grt_sched.g_queue[q].u_grt_iq.entry_issued_q[i];
+      assign queue_load[q][i] = u_grt_sched.g_queue[q].u_grt_iq.entry_load[i];
+      assign queue_status_wait[q][i] = u_grt_sched.g_queue[q].u_grt_iq.entry_status_wait_q[i];
+      assign queue_spec[q][i] = u_grt_sched.g_queue[q].u_grt_iq.entry_spec[i];
+
+      // Bit of a load's own shadow slot
+      if (IsMem) begin : g_own
+        always_comb begin
+          queue_own_bit[q][i] = '0;
+          for (int unsigned k = 0; k < ShadowSlots; k++) begin
+            if (u_grt_sched.g_queue[q].u_grt_iq.entry_track_q[i] == grt_shadow_slot_t'(k)) begin
+              queue_own_bit[q][i][(q-int'(GRT_PORT_M0))*ShadowSlots+k] = 1'b1;
+            end
+          end
+        end
+      end else begin : g_no_own
+        assign queue_own_bit[q][i] = '0;
+      end
+
+      for (genvar s = 0; s < ViewSources; s++) begin : g_source
+        if (s < Sources) begin : g_held
+          assign queue_source[q][i][s] =
+              view_source_t'(u_grt_sched.g_queue[q].u_grt_iq.entry_source_q[i][s]);
+        end else begin : g_unused
+          assign queue_source[q][i][s] = '{valid: 1'b0, tag: '0, ready: 1'b1, spec: '0};
+        end
+        assign queue_source_domain[q][i][s] = (IsFp || (IsMem && s == 1 && domain_bit)) ?
+            GRT_SCHED_FP : GRT_SCHED_INT;
+      end
+    end
+  end
+
+  // Latency pipelines
+  logic     [NumDomains-1:0][WbPorts-1:0][ViewDepth-1:0] pipe_valid;
+  grt_sched_tag_t [NumDomains-1:0][WbPorts-1:0][ViewDepth-1:0] pipe_tag;
+  grt_rob_t [NumDomains-1:0][WbPorts-1:0][ViewDepth-1:0] pipe_rob;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_pipe_domain
+    for (genvar w = 0; w < WbPorts; w++) begin : g_pipe_bus
+      for (genvar j = 0; j < ViewDepth; j++) begin : g_stage
+        if (j < bus_entry(BusDepth, d, w)) begin : g_held
+          assign pipe_valid[d][w][j] =
+              u_grt_sched.u_grt_sched_wake.g_domain[d].g_bus[w].g_pending.pending_valid_q[j];
+          assign pipe_tag[d][w][j] =
+              u_grt_sched.u_grt_sched_wake.g_domain[d].g_bus[w].g_pending.pending_q[j].tag;
+          assign pipe_rob[d][w][j] =
+              u_grt_sched.u_grt_sched_wake.g_domain[d].g_bus[w].g_pending.pending_q[j].rob;
+        end else begin : g_unused
+          assign pipe_valid[d][w][j] = 1'b0;
+          assign pipe_tag[d][w][j] = '0;
+          assign pipe_rob[d][w][j] = '0;
+        end
+      end
+    end
+  end
+
+  // Owner of every copy, and the tag summaries
+  logic owner_wrong;
+  logic source_wrong;
+  logic producer_twice;
+  logic [NumDomains-1:0][FormalTags-1:0] producer_seen;
+  logic [NumDomains-1:0][FormalTags-1:0] producer_waiting;
+  logic [NumDomains-1:0][FormalTags-1:0] producer_flight;
+  logic [NumDomains-1:0][FormalTags-1:0] consumer_live;
+  grt_spec_t [NumDomains-1:0][FormalTags-1:0] consumer_spec;
+
+  function automatic logic owned(grt_sched_domain_e domain, grt_sched_tag_t tag, grt_rob_t rob,
+                                 tag_state_e [NumDomains-1:0][FormalTags-1:0] state,
+                                 grt_rob_t [NumDomains-1:0][FormalTags-1:0] owner);
+    return tag < grt_sched_tag_t'(FormalTags) && state[domain][formal_tag_t'(tag)] == TAG_PENDING
+        && owner[domain][formal_tag_t'(tag)] == rob;
+  endfunction
+
+  // Check one source, and note its live bits
+  function automatic logic source_bad(logic valid, logic ready, grt_sched_tag_t tag,
+                                      grt_spec_t spec);
+    return valid ? (tag >= grt_sched_tag_t'(FormalTags) || (!ready && spec != '0)) :
+        (!ready || spec != '0);
+  endfunction
+
+  always_comb begin
+    view_source_t source;
+    source = '0;
+    owner_wrong = 1'b0;
+    source_wrong = 1'b0;
+    producer_twice = 1'b0;
+    producer_seen = '0;
+    producer_waiting = '0;
+    producer_flight = '0;
+    consumer_live = '0;
+    consumer_spec = '1;
+
+    // Skid buffer
+    for (int unsigned g = 0; g < SkidGroups; g++) begin
+      for (int unsigned s = 0; s < DispatchWidth; s++) begin
+        grt_entry_t entry;
+        entry = u_grt_sched.u_grt_sched_dispatch.skid_entry_q[g][s];
+        if (skid_valid[g][s]) begin
+          if (entry.dest.valid) begin
+            owner_wrong |= !owned(entry.dest.domain, entry.dest.tag, entry.rob, tag_state_q,
+                                  tag_owner_q);
+            producer_twice |= producer_seen[entry.dest.domain][formal_tag_t'(entry.dest.tag)];
+            producer_seen[entry.dest.domain][formal_tag_t'(entry.dest.tag)] = 1'b1;
+            producer_waiting[entry.dest.domain][formal_tag_t'(entry.dest.tag)] = 1'b1;
+          end
+          for (int unsigned k = 0; k < NumSources; k++) begin
+            source_wrong |= source_bad(entry.src[k].valid, entry.src[k].ready, entry.src[k].tag,
+                                       entry.src[k].spec);
+            if (entry.src[k].valid && entry.src[k].ready && entry.src[k].spec != '0) begin
+              consumer_live[entry.src[k].domain][formal_tag_t'(entry.src[k].tag)] = 1'b1;
+              consumer_spec[entry.src[k].domain][formal_tag_t'(entry.src[k].tag)] &=
+                  entry.src[k].spec;
+            end
+          end
+        end
+      end
+    end
+
+    // Queue entries
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned i = 0; i < QueueEntries; i++) begin
+        if (queue_valid[q][i]) begin
+          if (queue_dest_valid[q][i]) begin
+            owner_wrong |= !owned(queue_dest_domain[q][i], queue_dest_tag[q][i], queue_rob[q][i],
+                                  tag_state_q, tag_owner_q);
+            producer_twice |=
+                producer_seen[queue_dest_domain[q][i]][formal_tag_t'(queue_dest_tag[q][i])];
+            producer_seen[queue_dest_domain[q][i]][formal_tag_t'(queue_dest_tag[q][i])] = 1'b1;
+            producer_waiting[queue_dest_domain[q][i]][formal_tag_t'(queue_dest_tag[q][i])] |=
+                !queue_issued[q][i];
+          end
+          for (int unsigned k = 0; k < ViewSources; k++) begin
+            source = queue_source[q][i][k];
+            source_wrong |= source_bad(source.valid, source.ready, source.tag, source.spec);
+            if (source.valid && source.ready && source.spec != '0) begin
+              consumer_live[queue_source_domain[q][i][k]][formal_tag_t'(source.tag)] = 1'b1;
+              consumer_spec[queue_source_domain[q][i][k]][formal_tag_t'(source.tag)] &=
+                  source.spec;
+            end
+          end
+        end
+      end
+    end
+
+    // Latency pipelines, load pipelines and divider records
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned w = 0; w < WbPorts; w++) begin
+        for (int unsigned j = 0; j < ViewDepth; j++) begin
+          if (pipe_valid[d][w][j]) begin
+            owner_wrong |= !owned(grt_sched_domain_e'(d), pipe_tag[d][w][j], pipe_rob[d][w][j],
+                                  tag_state_q, tag_owner_q);
+            producer_flight[d][formal_tag_t'(pipe_tag[d][w][j])] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      for (int unsigned k = 0; k < LoadStages; k++) begin
+        if (u_grt_sched.u_grt_sched_wake.load_valid_q[l][k]) begin
+          owner_wrong |= !owned(u_grt_sched.u_grt_sched_wake.load_q[l][k].domain,
+                                u_grt_sched.u_grt_sched_wake.load_q[l][k].tag,
+                                u_grt_sched.u_grt_sched_wake.load_q[l][k].rob, tag_state_q,
+                                tag_owner_q);
+          producer_flight[u_grt_sched.u_grt_sched_wake.load_q[l][k].domain][
+              formal_tag_t'(u_grt_sched.u_grt_sched_wake.load_q[l][k].tag)] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < NumDividers; i++) begin
+      if (u_grt_sched.u_grt_sched_wake.divide_valid_q[i]
+          && u_grt_sched.u_grt_sched_wake.divide_q[i].dest.valid) begin
+        owner_wrong |= !owned(u_grt_sched.u_grt_sched_wake.divide_q[i].dest.domain,
+                              u_grt_sched.u_grt_sched_wake.divide_q[i].dest.tag,
+                              u_grt_sched.u_grt_sched_wake.divide_q[i].rob, tag_state_q,
+                              tag_owner_q);
+        producer_flight[u_grt_sched.u_grt_sched_wake.divide_q[i].dest.domain][
+            formal_tag_t'(u_grt_sched.u_grt_sched_wake.divide_q[i].dest.tag)] = 1'b1;
+      end
+    end
+  end
+
+  // A live consumer's producer is issued, holds no bit that the consumer lacks, and a load
+  // producer's own bit is among the consumer's
+  logic consumer_wrong;
+
+  always_comb begin
+    consumer_wrong = 1'b0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned t = 0; t < FormalTags; t++) begin
+        if (consumer_live[d][t]) begin
+          consumer_wrong |= tag_state_q[d][t] != TAG_PENDING || producer_waiting[d][t]
+              || producer_flight[d][t];
+        end
+      end
+    end
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned i = 0; i < QueueEntries; i++) begin
+        grt_spec_t held;
+        held = consumer_spec[queue_dest_domain[q][i]][formal_tag_t'(queue_dest_tag[q][i])];
+        if (queue_valid[q][i] && queue_dest_valid[q][i]
+            && consumer_live[queue_dest_domain[q][i]][formal_tag_t'(queue_dest_tag[q][i])]) begin
+          consumer_wrong |= (queue_spec[q][i] & ~held) != '0;
+          consumer_wrong |= queue_status_wait[q][i] && (queue_own_bit[q][i] & ~held) != '0;
+        end
+      end
+    end
+  end
+
+  `GRT_SCHED_CHECK(l_producer_owner, !owner_wrong)
+  `GRT_SCHED_CHECK(l_producer_once, !producer_twice)
+  `GRT_SCHED_CHECK(l_source_clean, !source_wrong)
+  `GRT_SCHED_CHECK(l_consumer_seen, !consumer_wrong)
+`endif
+
+`ifdef GRT_SCHED_FORMAL_WAKEUP
+`ifdef GRT_SCHED_FORMAL_LEMMAS
+`ifdef GRT_SCHED_FORMAL_PRODUCERS
+  // Tie the watched micro-op's execution to the block's copies of it
+  // A pending stage j holds the result j + 1 cycles before its broadcast, a load stage k the
+  // load k cycles after its issue output, and the first delay stage the broadcast of the cycle
+  // before the writeback slot.
+  logic [ViewDepth-1:0]  watch_pipe_held;
+  logic [ViewDepth-1:0]  watch_pipe_due;
+  logic [LoadStages-1:0] watch_load_held;
+  logic [LoadStages-1:0] watch_load_due;
+  logic                  watch_record_held;
+  logic                  watch_record_due;
+  logic                  watch_line_held;
+  logic                  watch_line_due;
+
+  always_comb begin
+    watch_pipe_held   = '0;
+    watch_load_held   = '0;
+    watch_record_held = 1'b0;
+    watch_line_held   = 1'b0;
+    for (int unsigned w = 0; w < WbPorts; w++) begin
+      for (int unsigned j = 0; j < ViewDepth; j++) begin
+        watch_pipe_held[j] |= pipe_valid[watch_q.dest.domain][w][j]
+            && pipe_tag[watch_q.dest.domain][w][j] == watch_q.dest.tag
+            && pipe_rob[watch_q.dest.domain][w][j] == watch_q.rob;
+      end
+      watch_line_held |= u_grt_sched.u_grt_sched_wake.delay_valid_q[0][watch_q.dest.domain][w]
+          && u_grt_sched.u_grt_sched_wake.delay_q[0][watch_q.dest.domain][w].tag == watch_q.dest.tag
+          && u_grt_sched.u_grt_sched_wake.delay_q[0][watch_q.dest.domain][w].rob == watch_q.rob;
+    end
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      for (int unsigned k = 0; k < LoadStages; k++) begin
+        watch_load_held[k] |= u_grt_sched.u_grt_sched_wake.load_valid_q[l][k]
+            && u_grt_sched.u_grt_sched_wake.load_q[l][k].domain == watch_q.dest.domain
+            && u_grt_sched.u_grt_sched_wake.load_q[l][k].tag == watch_q.dest.tag
+            && u_grt_sched.u_grt_sched_wake.load_q[l][k].rob == watch_q.rob;
+      end
+    end
+    for (int unsigned i = 0; i < NumDividers; i++) begin
+      watch_record_held |= u_grt_sched.u_grt_sched_wake.divide_valid_q[i]
+          && u_grt_sched.u_grt_sched_wake.divide_q[i].dest.valid
+          && u_grt_sched.u_grt_sched_wake.divide_q[i].rob == watch_q.rob;
+    end
+
+    // Copies that the harness's countdown expects
+    for (int unsigned j = 0; j < ViewDepth; j++) begin
+      watch_pipe_due[j] = (watch_exec_q && !watch_notice_wait_q && !watch_load
+          && watch_count_q == 2'(j + 1))
+          || (watch_issue_now && !watch_load && !watch_divide && watch_latency == j + 2);
+    end
+    for (int unsigned k = 0; k < LoadStages; k++) begin
+      watch_load_due[k] = watch_load && ((watch_issue_now && k == 0)
+          || (watch_exec_q && k > 0 && watch_count_q == 2'(LoadStages - k)));
+    end
+    watch_record_due = watch_divide && ((watch_exec_q && watch_notice_wait_q) || watch_issue_now);
+    watch_line_due = (watch_exec_q && !watch_notice_wait_q && watch_count_q == '0)
+        || (watch_issue_now && watch_latency == 1);
+  end
+
+  `GRT_SCHED_CHECK(l_wakeup_pipe, !watch_owns_tag || watch_pipe_held == watch_pipe_due)
+  `GRT_SCHED_CHECK(l_wakeup_load, !watch_owns_tag || watch_load_held == watch_load_due)
+  `GRT_SCHED_CHECK(l_wakeup_record, !watch_owns_tag || watch_record_held == watch_record_due)
+  `GRT_SCHED_CHECK(l_wakeup_first, !watch_owns_tag || watch_line_held == watch_line_due)
+`endif
+`endif
+`endif
+
+`ifdef GRT_SCHED_FORMAL_COVER
+  // Events that a bounded proof reaches or not
+  logic [NumQueues-1:0][QueueEntries-1:0] cover_selected_q;
+  logic                                   cover_miss;
+  logic                                   cover_replay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_selected_q <= '0;
+    end else begin
+      cover_selected_q <= (cover_selected_q & ~queue_write) | queue_grant;
+    end
+  end
+
+  always_comb begin
+    cover_miss = 1'b0;
+    for (int unsigned p = 0; p < NumLoadPorts; p++) begin
+      cover_miss |= load_sched_status_ls[p].valid && load_sched_status_ls[p].kind == GRT_LOAD_MISS
+          && !load_dropped_q[p][LoadStages-1] && !squashed(load_status_rob[p], squash_ex);
+    end
+    cover_replay = (cover_selected_q & queue_grant) != '0;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_load_miss : cover (cover_miss);
+      c_cancel : cover (sched_exec_cancel_cm != '0);
+      c_replay : cover (cover_replay);
+    end
+  end
 `endif
 
 `ifdef FORMAL
