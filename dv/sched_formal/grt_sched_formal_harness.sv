@@ -1429,6 +1429,30 @@ module grt_sched_formal_harness
   `GRT_SCHED_CHECK(l_wakeup_load, !watch_owns_tag || watch_load_held == watch_load_due)
   `GRT_SCHED_CHECK(l_wakeup_record, !watch_owns_tag || watch_record_held == watch_record_due)
   `GRT_SCHED_CHECK(l_wakeup_first, !watch_owns_tag || watch_line_held == watch_line_due)
+
+  // Leave the producer of a delay-line entry issued, and gone before its wakeup leaves
+  logic line_copied;
+
+  always_comb begin
+    line_copied = 1'b0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned w = 0; w < WbPorts; w++) begin
+        for (int unsigned k = 0; k < DelayStages; k++) begin
+          grt_sched_tag_t tag;
+          tag = (k < DelayLast) ? u_grt_sched.u_grt_sched_wake.delay_q[k][d][w].tag :
+              u_grt_sched.u_grt_sched_wake.delay_last_tag_q[d][w];
+          if (u_grt_sched.u_grt_sched_wake.delay_valid_q[k][d][w] && tag < grt_sched_tag_t'(FormalTags))
+          begin
+            line_copied |= producer_waiting[d][formal_tag_t'(tag)]
+                || producer_flight[d][formal_tag_t'(tag)];
+            line_copied |= k == DelayLast && producer_seen[d][formal_tag_t'(tag)];
+          end
+        end
+      end
+    end
+  end
+
+  `GRT_SCHED_CHECK(l_wakeup_alone, !line_copied)
 `endif
 `endif
 `endif
