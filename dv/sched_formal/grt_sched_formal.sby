@@ -57,7 +57,7 @@ progress_deep: depth 14
 age_induction: mode prove
 age_induction: depth 2
 track_induction: mode prove
-track_induction: depth 4
+track_induction: depth 2
 wb_induction: mode prove
 wb_induction: depth 4
 wakeup_induction: mode prove

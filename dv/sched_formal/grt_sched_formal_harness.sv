@@ -1359,6 +1359,45 @@ module grt_sched_formal_harness
     end
   end
 
+  // Hold only bits of the loads whose masks come in this cycle or the next
+  // A load selected in X broadcasts in X+3 and is resolved in X+5, so every stored vector holds bits
+  // of the loads selected four and five cycles back only.
+  grt_spec_t slots_live;
+  logic      slots_wrong;
+
+  always_comb begin
+    slots_live = '0;
+    for (int unsigned l = 0; l < NumLoadPorts; l++) begin
+      for (int unsigned k = 0; k < ShadowSlots; k++) begin
+        if (u_grt_sched.u_grt_sched_load.slot_q[l] == grt_shadow_slot_t'((k + ShadowSlots - 1) % ShadowSlots)
+            || u_grt_sched.u_grt_sched_load.slot_q[l]
+            == grt_shadow_slot_t'((k + ShadowSlots - 2) % ShadowSlots)) begin
+          slots_live[l*ShadowSlots+k] = 1'b1;
+        end
+      end
+    end
+    slots_wrong = 1'b0;
+    for (int unsigned g = 0; g < SkidGroups; g++) begin
+      for (int unsigned s = 0; s < DispatchWidth; s++) begin
+        for (int unsigned k = 0; k < NumSources; k++) begin
+          slots_wrong |= skid_valid[g][s]
+              && (u_grt_sched.u_grt_sched_dispatch.skid_entry_q[g][s].src[k].spec & ~slots_live) != '0;
+        end
+      end
+    end
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned i = 0; i < QueueEntries; i++) begin
+        for (int unsigned k = 0; k < ViewSources; k++) begin
+          slots_wrong |= queue_valid[q][i] && (queue_source[q][i][k].spec & ~slots_live) != '0;
+        end
+      end
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      slots_wrong |= sched_exec_issue_is[p].valid && (sched_exec_issue_is[p].spec & ~slots_live) != '0;
+    end
+  end
+
+  `GRT_SCHED_CHECK(l_source_slots, !slots_wrong)
   `GRT_SCHED_CHECK(l_producer_owner, !owner_wrong)
   `GRT_SCHED_CHECK(l_producer_once, !producer_twice)
   `GRT_SCHED_CHECK(l_source_clean, !source_wrong)
