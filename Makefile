@@ -737,7 +737,7 @@ formal-deep:
 	@rm -rf build/results/formal_deep
 	@$(SUBMAKE) -j$(FORMAL_JOBS) -Otarget $(FORMAL_GROUPS:%=formal-deep-proof.%) formal-deep-proof.bounded
 	@$(SUBMAKE) -j$(SCHED_FORMAL_JOBS) -Otarget SCHED_FORMAL_RESULTS=formal_deep \
-	  $(SCHED_FORMAL_DEEP:%=formal-sched-proof.%) formal-sched-bug.age
+	  $(SCHED_FORMAL_DEEP:%=formal-sched-proof.%) $(SCHED_FORMAL_DEEP_BUGS:%=formal-sched-bug.%)
 	@$(SUMMARY) formal_deep $(SUMMARY_END)
 
 formal-proof.%:
@@ -754,19 +754,21 @@ formal-deep-proof.%:
 
 # Formal proofs of the scheduler's small configuration (GRT_SCHED_SMALL), each with a deliberate test bug
 # that must fail it. The proofs of SCHED_FORMAL_FAST take at most about three minutes each and join make
-# formal. The bounded age proof, the deeper bounded proofs and the other induction runs take longer and
-# run in make formal-deep.
+# formal. The bounded age proof, the deeper bounded proofs and the induction proofs of the other four
+# properties take 15 minutes or more each and run in make formal-deep, together with the test bugs of the
+# induction proofs that pass.
 SCHED_FORMAL_PROPERTIES := track age wb wakeup progress
 SCHED_FORMAL_FAST := track wb wakeup progress age_induction
-SCHED_FORMAL_DEEP := age $(SCHED_FORMAL_PROPERTIES:%=%_deep) track_induction wb_induction wakeup_induction \
-  progress_induction
+SCHED_FORMAL_INDUCTION := track_induction wb_induction wakeup_induction progress_induction
+SCHED_FORMAL_DEEP := age $(SCHED_FORMAL_PROPERTIES:%=%_deep) $(SCHED_FORMAL_INDUCTION)
+SCHED_FORMAL_DEEP_BUGS := age wb_induction
 SCHED_FORMAL_JOBS ?= 2
 SCHED_FORMAL_RESULTS ?= formal_sched
-# Only the age matrix is proved by induction. The other induction runs lack the strengthening invariants
-# that tie the harness to the block's state, and that of wb fails its induction step (see doc/formal.rst).
-# The deeper wakeup, age and progress proofs gave no result in 15 to 19 minutes.
-KNOWN_ISSUES += formal_sched.track_induction formal_sched.wb_induction formal_sched.wakeup_induction \
-  formal_sched.progress_induction formal_sched.wakeup_deep formal_sched.age_deep formal_sched.progress_deep
+# The induction steps of track, wakeup and progress give no result within 40 to 51 minutes, and that of
+# wakeup failed on a strengthening invariant before l_wakeup_alone was added (see doc/formal.rst). The
+# deeper wakeup, age and progress proofs gave no result in 15 to 19 minutes.
+KNOWN_ISSUES += formal_sched.track_induction formal_sched.wakeup_induction formal_sched.progress_induction \
+  formal_sched.wakeup_deep formal_sched.age_deep formal_sched.progress_deep
 
 formal-sched:
 	@rm -rf build/results/formal_sched
@@ -779,7 +781,8 @@ formal-sched-proof.%:
 	  -- $(ROOT)/dv/sched_formal/grt_sched_formal.sh proof $*
 
 formal-sched-bug.%:
-	@$(CHECK) $(SCHED_FORMAL_RESULTS) formal_sched.$*.test_bug --timeout $(FORMAL_TIMEOUT) \
+	@$(CHECK) $(SCHED_FORMAL_RESULTS) formal_sched.$*.test_bug \
+	  --timeout $(if $(filter $*,$(SCHED_FORMAL_INDUCTION)),$(FORMAL_DEEP_TIMEOUT),$(FORMAL_TIMEOUT)) \
 	  -- $(ROOT)/dv/sched_formal/grt_sched_formal.sh bug $*
 
 # Murphi models of the scheduler's replay rules, outside CI
