@@ -764,9 +764,9 @@ SCHED_FORMAL_DEEP := age $(SCHED_FORMAL_PROPERTIES:%=%_deep) $(SCHED_FORMAL_INDU
 SCHED_FORMAL_DEEP_BUGS := age wb_induction
 SCHED_FORMAL_JOBS ?= 2
 SCHED_FORMAL_RESULTS ?= formal_sched
-# The induction steps of track, wakeup and progress give no result within 40 to 51 minutes, and that of
-# wakeup failed on a strengthening invariant before l_wakeup_alone was added (see doc/formal.rst). The
-# deeper wakeup, age and progress proofs gave no result in 15 to 19 minutes.
+# The induction steps of track and wakeup give no result within 40 and 50 minutes, and that of progress
+# fails on l_producer_owner (see doc/formal.rst). The deeper wakeup, age and progress proofs gave no
+# result in 15 to 19 minutes.
 KNOWN_ISSUES += formal_sched.track_induction formal_sched.wakeup_induction formal_sched.progress_induction \
   formal_sched.wakeup_deep formal_sched.age_deep formal_sched.progress_deep
 

@@ -357,7 +357,8 @@ Run the proofs that take at most about three minutes, and their deliberate test 
 
 These are the bounded proofs of ``track``, ``wb``, ``wakeup`` and ``progress`` and the induction proof ``age_induction``, under the names ``formal_sched.<check>`` and ``formal_sched.<check>.test_bug``, and they are also part of ``make formal``.
 They run ``SCHED_FORMAL_JOBS`` (2) jobs at a time, each limited to ``FORMAL_TIMEOUT``.
-``make formal-deep`` runs the bounded proof of ``age`` (284 s) with its test bug, the deeper bounded proofs (``formal_sched.<property>_deep``) and the induction runs of the other properties (``formal_sched.<property>_induction``), each limited to ``FORMAL_DEEP_TIMEOUT``.
+``make formal-deep`` runs the bounded proof of ``age`` (284 s) with its test bug, the deeper bounded proofs (``formal_sched.<property>_deep``) and the induction runs of the other properties (``formal_sched.<property>_induction``) with the test bug of ``wb_induction``, each limited to ``FORMAL_DEEP_TIMEOUT``.
+These induction runs take 15 minutes or more each, too long for the ten minutes that ``make formal-sched`` may take in CI.
 
 To run one check alone:
 
@@ -394,9 +395,9 @@ The random simulation drives the same harness, so the rules are checked there by
    * - dividers
      - A divide on the issue output that no mask or squash drops is held, and its one notice may come from the cycle after the issue output on.
    * - branch unit and reorder buffer
-     - A redirect or flush names one of the last eight micro-ops handed over that no squash has dropped, and the next group continues after the redirect point or at the flushed micro-op. Both can come in one cycle.
+     - A redirect or flush names one of the last eight micro-ops handed over that no squash has dropped, and the next group continues after the redirect point or at the flushed micro-op. Both can come in one cycle. A group is held back while a micro-op in the skid buffer or a queue, or the watched micro-op before its watch ends, lies more than 122 indices (``RobWindow`` − ``DispatchWidth``) behind the next index, as a full reorder buffer would hold it.
 
-The reorder-buffer window rule is kept only from reset, because the deepest bounded proof hands over at most 66 micro-ops, far fewer than the 256 of the window.
+The window rule keeps every index that the block holds within 128 indices of the next one, half the 256 over which the block compares reorder-buffer age, so no index can come round again while its micro-op waits.
 
 The harness follows one watched micro-op, which the choice picks in the cycle its group is taken.
 It counts the skid-buffer slots and queue entries that hold the watched index and the queue entries that free it, and it follows the watched micro-op from the issue output through its execution: the masks and squashes of each cycle, the notice of a divide and the status of a load, up to its writeback slot.
@@ -518,9 +519,9 @@ The solver time grows steeply once selects start in cycle 5.
    * - ``formal_sched.wb_induction``
      - k-induction, yices
      - 4
-     - see below
-     - induction step fails in both attempts
-     - 52 s, 114 s
+     - every reachable state (``a_wb_single`` and its three invariants)
+     - pass
+     - 989 s
    * - ``formal_sched.progress_deep``
      - bounded, yices
      - 14
@@ -539,57 +540,160 @@ The solver time grows steeply once selects start in cycle 5.
      - two cycles more than ``track``
      - not run
      -
-   * - ``formal_sched.track_induction``, ``wakeup_induction``, ``progress_induction``
-     - k-induction
+   * - ``formal_sched.track_induction``
+     - k-induction, yices
+     - 2
+     - see below
+     - base case passes, induction step has no result
+     - stopped by the time-out of 2,400 s
+   * - ``formal_sched.wakeup_induction``
+     - k-induction, yices
      - 4
-     -
-     - not run
-     -
+     - see below
+     - base case passes, induction step has no result
+     - stopped by the time-out of 3,000 s
+   * - ``formal_sched.progress_induction``
+     - k-induction, yices
+     - 4
+     - see below
+     - induction step fails
+     - 1,610 s
 
 The times are wall times of the make target of each check, with at most two solver jobs at a time on a machine shared with other builds, and that of ``age_induction`` was measured with ``grt_sched_formal.sh`` alone.
+The four other induction runs were measured with ``grt_sched_formal.sh`` (the SymbiYosys elapsed time), three at a time at a load average of 25 to 37 on eight cores, where the Yosys front end alone takes three to six minutes of each run.
+At that load ``make formal-sched FORMAL_TIMEOUT=1500`` passed every check, with wall times of 471 s (``track``), 595 s (``wb``), 320 s (``wakeup``), 638 s (``progress``), 284 s (``age_induction``) and 571 s to 653 s for the four bounded test bugs, and 398 s for that of ``age_induction``. Every bug was caught by the assertion and in the cycle of the table below.
+With the default ``FORMAL_TIMEOUT`` of 540 s, ``formal_sched.track`` ran into the time-out there, after 282 s in the Yosys front end alone.
 
 Scheduler induction proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``age_induction`` proves ``a_age_order`` and ``a_age_grant`` by k-induction with a depth of two, from any state of the block, so the age matrix is a strict order of the valid entries and the grant is the oldest request in every reachable state, at any depth.
 No strengthening invariant is needed, because a pair flop changes only when one of its two entries is written, and a written entry is ordered after every entry that was valid.
-``a_age_program`` is left out of the induction, because it rests on the reorder-buffer window of 256, which the harness keeps only for traces from reset.
+``a_age_program`` is left out of the induction.
 
-``wb`` was tried twice by k-induction with a depth of four (``wb_induction``).
-Without strengthening invariants, the induction step failed in 52 s: from a state that reset cannot reach, the harness's divider held a divide that the divider record of ``grt_sched_wake`` did not, so a notice counted a result that no reservation protected.
-The second attempt adds ``l_wb_divide_record``, which ties the harness's divide to the record with its load bits resolved.
-Its induction step failed after 114 s on that invariant itself, because in the unreachable start state a queue entry held a vector bit of a load that the next mask does not resolve, so the harness and the record dropped the divide in different cycles.
-``track``, ``wakeup`` and ``progress`` have induction tasks of the same form, which were not run.
-A proof by induction of these properties needs invariants that tie the harness's own state to the block's: the watched micro-op's execution to the issue registers, the divider records and the shadow-slot records, the counted writeback slots to the registered reservations and latency pipelines, the harness's tag states to the delay line, and the reorder-buffer window to every index that the block holds.
-The bound checkers check several of these facts, such as the live shadow slots of every vector and a shadow copy of the delay line, but against reference state of their own, which the harness does not share.
-These tasks are listed in ``KNOWN_ISSUES``.
+The induction tasks of the other four properties add strengthening invariants, assertions named ``l_<property>_*`` that tie the harness's own state to the block's.
+They are compiled in with ``GRT_SCHED_FORMAL_LEMMAS``, and the producer and consumer invariants with ``GRT_SCHED_FORMAL_PRODUCERS``.
+Every one of them also runs as a concurrent assertion in ``sched_formal_sim.random``, where they hold, so each is true on long runs from reset and not only in the states that the solver reaches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Statement
+   * - ``l_track_class``
+     - Every skid-buffer micro-op has a class of the class table.
+   * - ``l_track_window``, ``l_track_watch_window``
+     - Every index in the skid buffer or a queue, and that of the watched micro-op until its watch ends, lies 1 to 128 indices behind the harness's next index.
+   * - ``l_track_skid_count``, ``l_track_ready``, ``l_track_room``
+     - The skid count is the number of skid groups that hold a micro-op, the harness's registered ready is that of dispatch, and after a cycle with ready high at least one group is empty.
+   * - ``l_track_distinct``
+     - No index is held in two places of the skid buffer and the queues.
+   * - ``l_track_free``
+     - The free count of every queue is its number of invalid entries.
+   * - ``l_wb_divide_record``
+     - A divide that the harness's divider holds is in the divider record of ``grt_sched_wake`` with the same index.
+   * - ``l_wb_reserve``
+     - Every result counted on an issue output or in a later slot of a writeback port that is not a load's holds its reservation bit.
+   * - ``l_wb_future``
+     - No counted slot of the next three cycles holds two results.
+   * - ``l_wakeup_line``, ``l_wakeup_unique``
+     - Every delay-line entry names a pending tag of the harness, owned by the entry's index in the first two stages, and no two entries of one domain name one tag.
+   * - ``l_wakeup_watch``, ``l_wakeup_first``, ``l_wakeup_pipe``, ``l_wakeup_load``, ``l_wakeup_record``
+     - While the watched micro-op owns its tag, the block holds a copy of it exactly where the harness's execution countdown expects one: in the latency pipeline, load pipeline or divider record, in the first delay stage in its writeback slot, and in the second delay stage after this cycle's cancel exactly when its writeback was counted.
+   * - ``l_wakeup_alone``
+     - The producer of a delay-line entry is issued and has no copy in flight, and it has left the block when its wakeup leaves.
+   * - ``l_producer_owner``, ``l_producer_once``
+     - Every copy of a micro-op with a destination names a pending tag that its index owns, and at most one skid or queue copy names a tag.
+   * - ``l_source_slots``
+     - Every vector in the skid buffer, a queue entry or an issue output holds only bits of the loads selected four and five cycles back, whose masks come in the next cycle and in this one.
+   * - ``l_source_clean``, ``l_consumer_seen``
+     - A source that is not ready holds no vector. A ready source with a vector has seen its producer's broadcast, so the producer is issued, has no copy in flight, and holds no vector bit, and for a load no own bit, that the source lacks.
+   * - ``l_progress_slot``
+     - The shadow slots in the status pipeline of ``grt_sched_load`` follow the slot counter.
+   * - ``l_progress_regrant``, ``l_progress_wait``
+     - An entry is granted again at the earliest four cycles after its last grant, and an entry that has waited *w* cycles has at most 3 − *w* older entries left that were not granted in those cycles.
+
+Every task builds the ROMs that Yosys makes of the class tables (``class_queues``) out of logic (``memory_map -rom-only`` in the ``.sby`` script).
+Without that, the tables are memories whose contents are set only at the initial state, so in an induction step the solver may choose them freely, and the first run of ``track_induction`` failed on a skid slot that the free table sent to three queues at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Attempt
+     - Depth
+     - Outcome
+   * - ``wb``
+     - ``l_wb_divide_record``, ``l_wb_reserve``, ``l_wb_future``
+     - 4
+     - pass
+   * - ``track``
+     - every ``l_track_*`` invariant, class tables left as memories
+     - 4
+     - the induction step fails on ``l_track_distinct`` after 15 minutes of solver time, on the free class table
+   * - ``track``
+     - the same invariants, class tables built out of logic
+     - 2
+     - the base case passes, and the induction step has no result within the time-out of 40 minutes
+   * - ``wakeup``
+     - every ``l_wakeup_*``, ``l_producer_*``, ``l_source_clean`` and ``l_consumer_seen`` invariant but ``l_wakeup_alone``
+     - 4
+     - the induction step fails on ``l_producer_owner`` after 27 minutes of solver time
+   * - ``wakeup``
+     - the same with ``l_wakeup_alone``
+     - 4
+     - the base case passes, and the induction step has no result within the time-out of 50 minutes
+   * - ``progress``
+     - every ``l_progress_*``, ``l_producer_*``, ``l_source_clean`` and ``l_consumer_seen`` invariant, with the age properties
+     - 4
+     - the base case passes, and the induction step has no result after 51 minutes
+   * - ``progress``
+     - the same with ``l_source_slots``
+     - 4
+     - the induction step fails on ``l_producer_owner`` after 18 minutes of solver time
+
+``wb_induction`` proves ``a_wb_single`` from any state that satisfies its three invariants, so no writeback port gets two results in one cycle at any depth.
+The earlier form of ``l_wb_divide_record`` also required the harness's divide to hold no load bit, which fails in an induction step whose start state holds an unresolved bit in a queue entry.
+The divider record drops its load bits after the mask cycle of its select while the harness keeps them, so only the harness can drop the divide first, and the weaker statement that the record holds every divide of the harness is enough.
+The measured run predates the ``memory_map -rom-only`` line of the script.
+That line only narrows the start states of the induction step to those with the real class tables, so the pass carries over.
+
+The counterexample of the first ``wakeup`` attempt was not kept, because a second run of the script removed its directory.
+``l_producer_owner`` needs the producer of a confirmed wakeup to have left the block when the wakeup leaves, which no invariant of that attempt stated, so the second attempt adds ``l_wakeup_alone``.
+A producer's queue entry leaves only after the masks have cleared its vector. ``l_source_slots`` bounds the age of every held bit, but no invariant yet ties a held bit to a load whose status is still to come and whose record in ``grt_sched_load`` is live, so that its mask does come.
+Nothing therefore rules out a start state that holds an issued entry with a bit whose mask never comes.
+``l_progress_regrant`` rests on the same fact, because an issued entry requests again only after the mask of one of its bits, and the second ``progress`` attempt fails on ``l_producer_owner`` like the first ``wakeup`` attempt. Its counterexample is in ``build/sched_formal/proof.progress_induction/sby/engine_0`` of the run and was not analysed further.
+``l_source_slots`` came after the second ``wakeup`` attempt, so the ``wakeup_induction`` task as committed, which compiles it in, has not been run.
 
 What the scheduler proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * ``formal_sched.wakeup`` ends before the first confirmed wakeup can leave in cycle 8, so it checks only that none leaves early, and the deeper run did not get past cycle 8 in 19 minutes. The wakeup properties are checked on real wakeups only by the random simulation.
-* Only ``progress`` and ``wb_deep`` reach a load's cancel mask (cycle 10) and the replay select (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are covered only by the random simulation, and no proof reaches a confirmed wakeup that a cancel drops or the wakeup of a replayed load.
-* The program order of ``a_age_program`` and every property but ``a_age_order`` and ``a_age_grant`` are bounded.
+* Only ``progress`` and ``wb_deep`` reach a load's cancel mask (cycle 10) and the replay select (cycle 11), and ``wb`` reaches the miss status (cycle 9) but not its cancel. For ``track`` and ``wakeup`` a miss, the cancel of its dependents and their replay are covered only by the random simulation, and no bounded proof reaches a confirmed wakeup that a cancel drops or the wakeup of a replayed load. ``wb_induction`` covers misses, cancels and replays at any depth for ``a_wb_single``.
+* ``a_age_program`` and the properties ``track``, ``wakeup`` and ``progress`` are bounded.
 * The queues have four entries. The progress bound of four cycles holds at this size without condition, while at 16 entries a repeated select of an older entry can lengthen it (see ``doc/scheduler.rst``).
-* The harness never raises a notice for a divide that a mask or squash has dropped, never sends a status for a load that no select issued, and keeps the reorder-buffer window only from reset.
+* The harness never raises a notice for a divide that a mask or squash has dropped, never sends a status for a load that no select issued, and holds dispatch back before any held index is more than 122 indices old.
 * Payload values are not checked: a tag, class or vector on the issue output is compared with the watched micro-op only through its reorder-buffer index.
 
 Scheduler random simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/sched_formal/grt_sched_formal_sim.sv`` drives the scheduler harness with random choices in Verilator, in the small configuration, and runs as ``sched_formal_sim.random`` in ``make test`` (20,000 cycles).
-It checks every property of the five proofs as concurrent assertions, and the bound checkers of ``rtl/sched/grt_sched_checkers.f`` check the neighbours' rules and the block's own invariants.
+It checks every property of the five proofs and every strengthening invariant of the induction tasks as concurrent assertions, and the bound checkers of ``rtl/sched/grt_sched_checkers.f`` check the neighbours' rules and the block's own invariants.
 The stimulus cycles through three phases of 300 cycles: ordinary traffic, few fills and notices so that the queues fill, and frequent redirects and flushes.
 The run fails if it sees fewer than 10,000 micro-ops handed over, 200 cycles with a cancel, 100 misses, 100 fills, 100 notices, 200 squashes, 100 cycles with a full queue, or fewer than 100 watched micro-ops that complete and 100 watched wakeups.
-With the default seed the run hands over 30,054 micro-ops, issues 27,055, sees 1,011 cycles with a cancel, 505 misses, 1,410 squashes and 9,565 cycles with a full queue, and follows 519 watched micro-ops, 430 of which complete.
-Seeds 1 to 40 pass.
+With the default seed the run hands over 30,041 micro-ops, issues 27,055, sees 1,019 cycles with a cancel, 506 misses, 1,410 squashes and 9,507 cycles with a full queue, and follows 519 watched micro-ops, 428 of which complete.
+Seeds 1 to 20 pass with the invariants, run from a build without coverage.
+The simulation showed that the first form of ``l_wakeup_watch`` was wrong: a load that misses is in the second delay stage in its mask cycle although its writeback was not counted, so the stage is now compared after the cancel of that cycle.
 The simulation found a fault of the harness itself, which a bounded proof could not reach: the watch could be handed to a new micro-op in the cycle in which the previous one was on the issue output, so the new one inherited its execution.
 
 Scheduler deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/sched_formal/grt_sched_formal.sh bug <property>`` plants one bug in a copy of ``rtl/sched`` under ``build/sched_formal`` and runs the bounded task ``<property>_bug`` (depth 12), which must fail on an assertion of that property.
-``age_induction`` runs with the bug of ``age`` in induction mode.
+``age_induction`` runs with the bug of ``age`` in induction mode, and ``wb_induction`` with the bug of ``wb`` in ``make formal-deep``.
+In induction mode a failure of one of the property's strengthening invariants (``l_<property>_*``) also counts as caught.
+The ``wb_induction`` bug has not been run yet.
 
 .. list-table::
    :header-rows: 1

@@ -217,7 +217,7 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 `make lint` and `make elab` include the scheduler as the builds `sched` and `sched_vector`, and `make mutants` runs its own table.
 `make coverage` merges the `sched.*`, `sched_replay.*`, `iq.*` and `wake.*` checks as the build `sched` and checks the figures of every scheduler unit and the cover points of its test plan, which are bound into `grt_sched` from `rtl/sched/checkers/grt_sched_cover.sv`.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
-`make formal-sched` runs the scheduler's bounded formal proofs and their deliberate test bugs, which are also part of `make formal`, and `make test` runs the random simulation of their harness (`sched_formal_sim.random`, see [doc/formal.rst](doc/formal.rst)).
+`make formal-sched` runs the scheduler's bounded formal proofs, the induction proof of the age matrix and their deliberate test bugs, which are also part of `make formal`, and `make test` runs the random simulation of their harness with every property and strengthening invariant (`sched_formal_sim.random`, see [doc/formal.rst](doc/formal.rst)). `make formal-deep` runs the longer scheduler proofs outside CI: the bounded `age` proof, the deeper bounded proofs and the induction proofs of `track`, `wb`, `wakeup` and `progress`, of which `wb_induction` passes.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
@@ -289,7 +289,7 @@ The release has the following limits, each described under known issues:
 | Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
 | No vector pairing test | The pairing test runs the scalar builds of both blocks only. No `pairv.*` test over `CASES_VEC` exists. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
-| Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. Only `progress` reaches the cancel mask of a load's status (cycle 10) and the replay (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are checked only by the random simulation `sched_formal_sim.random`. Only the age-matrix order and the oldest-request grant are proved unbounded, by k-induction (`formal_sched.age_induction`). The induction step of `wb` failed in two attempts, the first without and the second with one strengthening invariant, and the induction runs of `track`, `wakeup` and `progress`, which have none, were not run. Of the deeper bounded runs of `make formal-deep`, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. These runs are listed in `KNOWN_ISSUES`. See [doc/formal.rst](doc/formal.rst). |
+| Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. A load's miss status comes in cycle 9, its cancel mask in cycle 10 and the replay select in cycle 11, so `wb` reaches the miss but not the cancel or the replay, `track` and `wakeup` reach none of them, and only `progress` reaches all three. Two properties are proved unbounded by k-induction in `make formal-deep`: the age-matrix order and the oldest-request grant (`formal_sched.age_induction`, also in `make formal-sched`), and `wb` (`formal_sched.wb_induction`, 989 s, with three strengthening invariants). `track`, `wakeup` and `progress` stay bounded after two attempts each with strengthening invariants: the induction step of `track` failed once on a class table that the solver could choose freely and then had no result within 40 minutes, that of `wakeup` failed once on `l_producer_owner` and then had no result within 50 minutes, and that of `progress` had no result after 51 minutes and then failed on `l_producer_owner`. The wakeup and progress invariants lack one that ties every held vector bit to a load whose status is still to come. Of the deeper bounded runs, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. The unfinished runs are listed in `KNOWN_ISSUES`. Every strengthening invariant also runs in `sched_formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
