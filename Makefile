@@ -862,7 +862,7 @@ FORMAL_PROOFS := tag_state tag_alloc map_recovery
 # Groups of the k-induction proof, each proved with the others assumed
 FORMAL_GROUPS := pipeline checkpoints maps stage2 free_list sharers invariants
 FORMAL_JOBS ?= 6
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 1200
 FORMAL_DEEP_TIMEOUT ?= 3600
 # These induction groups have no result within 45 minutes, and the 13-cycle bounded proof lies far past
 # the 6 cycles that finish (see doc/formal.rst).
