@@ -42,7 +42,7 @@ Run the proofs of ``make ci`` with
    make formal
 
 The target runs the bounded proofs of the three invariants, their three deliberate test bugs, the walk witness and the check that no earlier walk exists (see below), prints one ``PASS`` or ``FAIL`` line for each and ends with a count, like the other targets.
-It runs ``FORMAL_JOBS`` (6) SymbiYosys jobs in parallel, each limited to ``FORMAL_TIMEOUT`` (540 s).
+It runs ``FORMAL_JOBS`` (6) SymbiYosys jobs in parallel, each limited to ``FORMAL_TIMEOUT`` (1,200 s).
 On a loaded machine you must raise the time-out, for example ``make formal FORMAL_TIMEOUT=1500``.
 
 The unbounded proof and the deep checks run outside ``make ci`` with
@@ -356,7 +356,8 @@ Run the proofs that take at most about three minutes, and their deliberate test 
    make formal-sched
 
 These are the bounded proofs of ``track``, ``wb``, ``wakeup`` and ``progress`` and the induction proof ``age_induction``, under the names ``formal_sched.<check>`` and ``formal_sched.<check>.test_bug``, and they are also part of ``make formal``.
-They run ``SCHED_FORMAL_JOBS`` (2) jobs at a time, each limited to ``FORMAL_TIMEOUT``.
+``make formal-sched`` runs ``SCHED_FORMAL_JOBS`` (2) jobs at a time, and ``make formal`` runs them in the same pool of ``FORMAL_JOBS`` as the proofs of the rename block, the slowest first.
+Each is limited to ``FORMAL_TIMEOUT``.
 ``make formal-deep`` runs the bounded proof of ``age`` (284 s) with its test bug, the deeper bounded proofs (``formal_sched.<property>_deep``) and the induction runs of the other properties (``formal_sched.<property>_induction``) with the test bug of ``wb_induction``, each limited to ``FORMAL_DEEP_TIMEOUT``.
 These induction runs take 15 minutes or more each, too long for the ten minutes that ``make formal-sched`` may take in CI.
 
@@ -562,7 +563,7 @@ The solver time grows steeply once selects start in cycle 5.
 The times are wall times of the make target of each check, with at most two solver jobs at a time on a machine shared with other builds, and that of ``age_induction`` was measured with ``grt_sched_formal.sh`` alone.
 The four other induction runs were measured with ``grt_sched_formal.sh`` (the SymbiYosys elapsed time), three at a time at a load average of 25 to 37 on eight cores, where the Yosys front end alone takes three to six minutes of each run.
 At that load ``make formal-sched FORMAL_TIMEOUT=1500`` passed every check, with wall times of 471 s (``track``), 595 s (``wb``), 320 s (``wakeup``), 638 s (``progress``), 284 s (``age_induction``) and 571 s to 653 s for the four bounded test bugs, and 398 s for that of ``age_induction``. Every bug was caught by the assertion and in the cycle of the table below.
-With the default ``FORMAL_TIMEOUT`` of 540 s, ``formal_sched.track`` ran into the time-out there, after 282 s in the Yosys front end alone.
+With the earlier default ``FORMAL_TIMEOUT`` of 540 s, ``formal_sched.track`` ran into the time-out there, after 282 s in the Yosys front end alone.
 
 Scheduler induction proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -341,7 +341,7 @@ The release has the following limits, each described under known issues:
 | Layout only at the small sizes | The full-size block is timed only before placement. The paths that scale with the register count (the 224:1 reads, the tag decoders of the ready bits) are longer at full size than in the layout, where they have 16 tags. Its setup slack at WC is 8.1 ps, on the decode handshake. The layout of the area revision was killed by the out-of-memory handler in detailed routing while other builds shared the machine, and its flow was resumed from global routing with the same settings before `pnr.report` checked the final layout. |
 | Cover point `c_wakeup_alloc` is hit only by a unit test | Execution may wake only tags in flight and a tag is allocated only while free, so no legal top-level stimulus wakes a tag in the cycle its group allocates it. The `busy.*` unit tests of `grt_busy` hit it. |
 | Formal proofs are shallow | `make formal` proves its three invariants only by bounded model checking to 5, 6 and 6 cycles from reset, in the narrow formal configuration (`GRT_NARROW`), because the solver time grows steeply with depth. A walk after a full window of that configuration ends in cycle 12 at the earliest, so a bounded proof that contains it needs 13 cycles. The unbounded proof by k-induction of `make formal-deep` adds strengthening invariants and is split into seven groups. `pipeline`, `checkpoints` and `stage2` pass, but `maps`, `free_list` and `invariants` did not finish within 45 minutes each, and `sharers` failed its induction step once on an unreachable S2 group and has no result since the lemma was strengthened. These four groups are listed in `KNOWN_ISSUES` together with the 13-cycle bounded proof. The invariants and every strengthening invariant run in simulation as `formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
-| `make formal` needs a longer time-out under heavy load | Each job took 44 s to 192 s of wall time with four jobs at a load average of about 30, and `FORMAL_TIMEOUT` is 540 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=1500`. |
+| `make formal` needs a longer time-out under heavy load | Each job of the rename block took 44 s to 192 s of wall time with four jobs at a load average of about 30, and `formal_sched.progress` took 480 s at a load average of about 29 (`make FORMAL_JOBS=2 formal`). `FORMAL_TIMEOUT` is 1,200 s. On a machine with far more runnable processes than cores the jobs can exceed it, and you must raise it, for example `make formal FORMAL_TIMEOUT=2400`. |
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake of the vector build has 460.8 ps of setup slack before placement, against 584.4 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
