@@ -118,6 +118,8 @@ SCHEDV_REPLAY_CHECKS = $(CASES_VEC:%=schedv_replay.%)
 # Pairing of the rename block with the scheduler: a random stream and every integer and FP program
 PAIR_TESTS := random random_full
 PAIR_CHECKS = $(PAIR_TESTS:%=pair.%) $(foreach case,$(CASES_INT) $(CASES_FP),pair.$(case))
+# The same in the vector builds of both blocks, with every vector program as well
+PAIRV_CHECKS = $(PAIR_TESTS:%=pairv.%) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),pairv.$(case))
 
 # Replay in the vector build of every program, which fails as replayv.none while CASES_VEC is empty
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
@@ -128,7 +130,7 @@ REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASE
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-wake_vector build-iq build-formal_sim \
   build-sched_formal_sim
-.PHONY: build-sched_tb build-sched_tb_vector build-pair_tb synth-run synth-sched sta sta-check sta-run
+.PHONY: build-sched_tb build-sched_tb_vector build-pair_tb build-pair_tb_vector synth-run synth-sched sta sta-check sta-run
 
 all: ci
 
@@ -245,6 +247,9 @@ build-sched_tb_vector:
 	@$(call build,sched_tb_vector,grt_sched_tb,$(sched_vector_checkers_FILES) -f dv/sched/tb.f)
 build-pair_tb:
 	@$(call build,pair_tb,grt_pair_tb,$(checkers_FILES) $(sched_checkers_FILES) -f dv/pair/pair.f)
+build-pair_tb_vector:
+	@$(call build,pair_tb_vector,grt_pair_tb,-f rtl/grt_vector.f -f rtl/grt_checkers.f $(sched_vector_checkers_FILES) \
+	  -f dv/pair/pair.f)
 # The small configuration makes some range checks of the harness constant, so their warnings are waived.
 build-sched_formal_sim:
 	@$(call build,sched_formal_sim,grt_sched_formal_sim,-Wno-UNSIGNED -Wno-CMPCONST -Wno-WIDTHEXPAND \
@@ -259,7 +264,7 @@ run_test = mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/$(1).dat && \
 test:
 	@rm -rf build/results/test
 	@$(SUBMAKE) -j$(JOBS) -Otarget $(TEST_CHECKS:%=test-%) $(REPLAY_CHECKS:%=test-%) $(REPLAYV_CHECKS:%=test-%) \
-	  $(SCHED_REPLAY_CHECKS:%=test-%) $(SCHEDV_REPLAY_CHECKS:%=test-%) $(PAIR_CHECKS:%=test-%)
+	  $(SCHED_REPLAY_CHECKS:%=test-%) $(SCHEDV_REPLAY_CHECKS:%=test-%) $(PAIR_CHECKS:%=test-%) $(PAIRV_CHECKS:%=test-%)
 	@$(SUMMARY) test $(SUMMARY_END)
 
 test-mvelim.%: build-mvelim
@@ -328,6 +333,19 @@ $(PAIR_TESTS:%=test-pair.%): test-pair.%: build-pair_tb
 
 test-pair.%: build-pair_tb case-trace.%
 	@$(call run_test,pair.$*,build/pair_tb/grt_pair_tb,replay) +trace_file=build/cases/$*.trace
+
+# The longest vector-build replays take up to 150 s of processor time, which passes the default limit on a
+# heavily loaded machine, so these checks get a longer wall-clock limit.
+test-pairv.%: TEST_TIMEOUT = $(PAIRV_TIMEOUT)
+PAIRV_TIMEOUT ?= 1200
+# The random stream's run with its checkpoint hold has no result yet (see README.md).
+KNOWN_ISSUES += pairv.random
+
+$(PAIR_TESTS:%=test-pairv.%): test-pairv.%: build-pair_tb_vector
+	@$(call run_test,pairv.$*,build/pair_tb_vector/grt_pair_tb,$*)
+
+test-pairv.%: build-pair_tb_vector case-trace.%
+	@$(call run_test,pairv.$*,build/pair_tb_vector/grt_pair_tb,replay) +trace_file=build/cases/$*.trace
 
 test-formal_sim.%: build-formal_sim
 	@$(call run_test,formal_sim.$*,build/formal_sim/grt_formal_sim,$*)
@@ -655,7 +673,7 @@ build/cases/%.trace: build/cases/%.log scripts/grt_spike_trace.py
 	@$(PYTHON) scripts/grt_spike_trace.py $< $@
 
 clean:
-	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/sched_tb_vector build/pair_tb build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/wake_vector_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/sched_formal_sim build/sched_formal build/area build/gls build/model
+	rm -rf build/logs build/results build/tb build/tb_vector build/sched_tb build/sched_tb_vector build/pair_tb build/pair_tb_vector build/free_tb build/free_tb_small build/mvelim_tb build/busy_tb build/wake_tb build/wake_vector_tb $(IQ_KINDS:%=build/iq_%) build/elab build/synth build/orfs build/sta build/mutants build/cases build/coverage build/formal_sim build/formal build/sched_formal_sim build/sched_formal build/area build/gls build/model
 
 # Coverage
 # The test builds of the repository itself are instrumented, so make test writes the data and

@@ -960,6 +960,12 @@ Neither specification fixes every part of that connection, and the pairing testb
        It gives the class from the payload, and it places the sources where the class table puts them: the address of a load or store in source 0, then the other sources in decode order.
        A load or store without an integer source leaves source 0 invalid, and a source beyond the class's count must name a register that is already placed.
        An FP compare or move into x0 has no destination after renaming and is sent as ``GRT_CLASS_F2I``.
+   * - Vector payload
+     - In the vector build, a micro-op with a vector operand goes to V0 or VM0.
+       A load or store is sent as ``GRT_CLASS_VLOAD`` or ``GRT_CLASS_VSTORE`` by its destination, a micro-op with a scalar destination as ``GRT_CLASS_V2S``, and every other one as ``GRT_CLASS_VFMA`` or ``GRT_CLASS_VALU`` by its mnemonic, as in the scheduler testbench's trace reader.
+       The v0 mask in ``src[3]`` of the rename block goes to source 3.
+       A load or store places its integer base and stride in sources 0 and 1, the index of an indexed access in source 1, and its store data or kept destination in source 2.
+       Any other micro-op places its vector sources in sources 0 to 2 in decode order and its scalar source in source 4.
    * - Reorder-buffer index
      - Every presented micro-op takes the next index, eliminated moves and wrong-path micro-ops included.
        The buffer holds at most 256 entries, so the age comparison stays exact.
@@ -968,7 +974,7 @@ Neither specification fixes every part of that connection, and the pairing testb
        A group of eliminated moves alone is presented with no valid slot and takes nothing.
        Consumers of the move carry the tag of its source and wait for that tag's producer.
    * - Wakeups
-     - ``sched_rename_wakeup_dl[d][w]`` drives ``exec_rename_wakeup_wb[d][w]`` for both domains and all six ports.
+     - ``sched_rename_wakeup_dl[d][w]`` drives ``exec_rename_wakeup_wb[d][w]`` for every domain and all six ports.
        The ready bits that rename presents are then exactly those that the scheduler requires at arrival.
    * - Redirect
      - The branch unit sends one redirect to both blocks in the same cycle, with the checkpoint to rename and the reorder-buffer index to the scheduler.
@@ -984,12 +990,21 @@ Neither specification fixes every part of that connection, and the pairing testb
        It is needed because the rename block's checker (``a_wakeup_inflight``) accepts a wakeup only for a tag whose micro-op has not retired, and because a flush clears that record while the scheduler still sends the wakeups of older micro-ops.
        An eliminated move retires once the wakeup of its tag has reached rename.
 
-The pairing tests run the rename testbench's decoder, reference model and reorder buffer and the scheduler testbench's load pipe, dividers, execution model and reference model around the scalar builds of both blocks.
+The pairing tests run the rename testbench's decoder, reference model and reorder buffer and the scheduler testbench's load pipe, dividers, execution model and reference model around both blocks.
 ``pair.random`` runs a random stream with wrong paths, walks, exception flushes, load misses, retries and divides.
 ``pair.random_full`` adds long divides with dependents, which fill the queues, and it requires that S2 wait for ``sched_dispatch_ready_dp`` in at least 200 cycles.
 ``pair.<case>`` replays the Spike trace of each integer and FP program of ``CASES_INT`` and ``CASES_FP``.
+These ``pair.*`` tests use the scalar builds.
 Every retired value is compared with the trace or with the architectural model of the random stream.
 You run them with ``make JOBS=2 test-pair.random`` or, for one program, ``make JOBS=2 test-pair.sort``.
+
+The ``pairv.*`` tests run the same testbench around the vector builds of both blocks (build ``pair_tb_vector``).
+In ``pairv.random`` and ``pairv.random_full`` three in ten micro-ops of the random stream are vector micro-ops, among them masked, indexed and strided loads and stores, vector-scalar operations and moves to a scalar register.
+Each of the two must send at least 100 micro-ops of every vector class and reach at least 200 vector-load notices, 100 vector micro-ops dropped by a redirect or flush and 50 scalar micro-ops that read a V2S result.
+``pairv.random`` also holds the checkpoint of each correct branch for 10 to 60 cycles after its completion, so that the thinner branch stream still runs out of checkpoints and walks.
+``pairv.<case>`` replays every program of ``CASES_INT``, ``CASES_FP`` and ``CASES_VEC``.
+The scheduler testbench carries 64-bit register values, so the pairing passes it a 64-bit hash of each vector value and looks the full value up again on the rename side.
+A vector-load notice comes from the scheduler testbench's vector load unit.
 
 Checks
 ------

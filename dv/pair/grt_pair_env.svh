@@ -109,6 +109,22 @@ class grt_pair_env extends grt_tb_env;
     end
   endfunction
 
+  // Report the vector work of the run and check it against the test's minimum counts
+  function void check_vector_work();
+    grt_tb_log::info($sformatf("vector-load notices %0d, vector micro-ops dropped by a redirect or flush %0d, scalar readers of a V2S result %0d, vector values read %0d",
+                               sched.exec.vector_notices, link.vector_squashed, link.scalar_consumers,
+                               link.wide_values.lookups));
+    for (int c = int'(GRT_CLASS_FDIV) + 1; c < NumClasses; c++)
+      if (link.class_count[c] < pair_test.min_vector_class)
+        grt_tb_log::error($sformatf("only %0d micro-ops of class %s sent", link.class_count[c], grt_sched_class_e'(c)));
+    if (sched.exec.vector_notices < pair_test.min_vector_notices)
+      grt_tb_log::error($sformatf("only %0d vector-load notices", sched.exec.vector_notices));
+    if (link.vector_squashed < pair_test.min_vector_squashed)
+      grt_tb_log::error($sformatf("only %0d vector micro-ops dropped by a redirect or flush", link.vector_squashed));
+    if (link.scalar_consumers < pair_test.min_scalar_consumers)
+      grt_tb_log::error($sformatf("only %0d scalar micro-ops read a V2S result", link.scalar_consumers));
+  endfunction
+
   function void finish();
     grt_tb_log::info($sformatf("sent %0d micro-ops to the scheduler, %0d eliminated moves kept back, %0d groups with no slot to send",
                                link.sent, link.skipped, link.empty_groups));
@@ -126,6 +142,7 @@ class grt_pair_env extends grt_tb_env;
     if (link.sent == 0) grt_tb_log::error("nothing reached the scheduler");
     if (sched_held < pair_test.min_sched_held)
       grt_tb_log::error($sformatf("S2 waited for the scheduler's dispatch ready in only %0d cycles", sched_held));
+    if (grt_tb_pkg::VectorBuild) check_vector_work();
     super.finish();
   endfunction
 endclass

@@ -17,6 +17,7 @@ class grt_pair_link;
   grt_sched_tb_env sched;
   grt_pair_test test;
   grt_tb_random rng;
+  grt_pair_values wide_values;
 
   // Scheduler record of every renamed micro-op by uid, and the rename record by scheduler number
   grt_sched_tb_uop partner[int];
@@ -28,8 +29,9 @@ class grt_pair_link;
   grt_tb_uop finishing[$];
   grt_tb_uop moves[$];
 
-  // Correct resolutions not yet sent, and those sent in this cycle
+  // Correct resolutions not yet sent with the cycle each may go by uid, and those sent in this cycle
   grt_tb_uop resolve_queue[$];
+  int resolve_cycle[int];
   grt_tb_uop resolutions[$];
 
   // Statistics
@@ -38,12 +40,15 @@ class grt_pair_link;
   int empty_groups;
   int wakeups;
   int class_count[NumClasses];
+  int vector_squashed;
+  int scalar_consumers;
 
   function new(grt_pair_env env, grt_sched_tb_env sched, grt_pair_test test);
     this.env = env;
     this.sched = sched;
     this.test = test;
     rng = new(64'(env.knobs.seed) * 64'd71 + 64'd13);
+    wide_values = new();
     restart();
   endfunction
 
@@ -55,10 +60,14 @@ class grt_pair_link;
     finishing.delete();
     moves.delete();
     resolve_queue.delete();
+    resolve_cycle.delete();
     resolutions.delete();
     rob_next = '0;
     for (int r = 1; r < ArchRegisters; r++) sched.dispatch.phys[0][r - 1] = '{poison: 1'b0, data: 64'(env.stream.initial_value[0][r])};
-    for (int r = 0; r < ArchRegisters; r++) sched.dispatch.phys[1][r] = '{poison: 1'b0, data: 64'(env.stream.initial_value[1][r])};
+    for (int d = 1; d < grt_pkg::NumDomains; d++)
+      for (int r = 0; r < ArchRegisters; r++)
+        sched.dispatch.phys[d][r] = '{poison: 1'b0,
+                                      data: wide_values.pack(d == int'(GRT_DOMAIN_VEC), env.stream.initial_value[d][r])};
   endfunction
 
   // Pick the class from the mnemonic as the scheduler's trace reader does, and run some random integer operations
@@ -68,12 +77,10 @@ class grt_pair_link;
     grt_sched_class_e result;
     string mnemonic;
     decode = uop.inst.decode;
-    mnemonic = uop.inst.name;
-    for (int i = 0; i < mnemonic.len(); i++)
-      if (mnemonic[i] == " ") begin
-        mnemonic = mnemonic.substr(0, i - 1);
-        break;
-      end
+    mnemonic = grt_pair_mnemonic(uop);
+`ifdef GRT_VECTOR
+    if (grt_pair_vector(decode)) return vector_class(uop, inst);
+`endif
     result = sched.stream.trace_class(mnemonic, decode.branch == GRT_BRANCH_NONE ? "-" : "b", decode.memory ? "l" : "-",
                                       inst);
     // An FP compare or move into x0 has no destination left, and still runs on the FP-to-integer path
@@ -99,6 +106,12 @@ class grt_pair_link;
     decode = uop.inst.decode;
     foreach (order[j]) order[j] = -1;
     foreach (inst.place[i]) inst.place[i] = -1;
+`ifdef GRT_VECTOR
+    if (grt_pair_vector(decode)) begin
+      arrange_vector(uop, inst, order);
+      return;
+    end
+`endif
     memory = inst.op_class inside {GRT_CLASS_LOAD, GRT_CLASS_STORE};
     first = -1;
     if (memory)
@@ -137,6 +150,74 @@ class grt_pair_link;
     end
   endfunction
 
+`ifdef GRT_VECTOR
+  // Class of a micro-op with a vector operand: memory by its destination, a scalar destination (x0 included)
+  // for V2S, and the scheduler trace reader's mnemonic rule for the rest
+  function grt_sched_class_e vector_class(grt_tb_uop uop, grt_pair_inst inst);
+    grt_decode_uop_t decode;
+    decode = uop.inst.decode;
+    if (decode.memory) return decode.dest.valid ? GRT_CLASS_VLOAD : GRT_CLASS_VSTORE;
+    if (decode.dest.valid && decode.dest.domain != GRT_DOMAIN_VEC) return GRT_CLASS_V2S;
+    return sched.stream.vector_class(grt_pair_mnemonic(uop), "-", inst);
+  endfunction
+
+  // Place one decode source at a position, or share the position of a placed source that names the same register
+  function void place_at(grt_tb_uop uop, grt_pair_inst inst, int k, int position,
+                         ref int order[grt_sched_pkg::NumSources]);
+    grt_decode_uop_t decode;
+    decode = uop.inst.decode;
+    if (position >= 0 && order[position] < 0) begin
+      order[position] = k;
+      inst.place[k] = position;
+      return;
+    end
+    for (int j = 0; j < grt_sched_pkg::NumSources; j++)
+      if (order[j] >= 0 && decode.src[order[j]].domain == decode.src[k].domain &&
+          decode.src[order[j]].index == decode.src[k].index)
+        inst.place[k] = j;
+    if (inst.place[k] < 0)
+      grt_tb_log::error($sformatf("%s has no position for source %0d in class %s", uop.describe(), k,
+                                  inst.op_class.name()));
+  endfunction
+
+  // Place the sources of a vector micro-op by the VEC and VMEM columns of the source table. The mask is the last
+  // decode source. A VMEM micro-op takes its base and then its stride from the integer sources in decode order, and
+  // an indexed one takes its first vector source as the index. Every other vector source is the store data or the
+  // destination that a load keeps.
+  function void arrange_vector(grt_tb_uop uop, grt_pair_inst inst, ref int order[grt_sched_pkg::NumSources]);
+    grt_decode_uop_t decode;
+    bit memory;
+    bit index_pending;
+    int integers;
+    int position;
+    decode = uop.inst.decode;
+    memory = inst.op_class inside {GRT_CLASS_VLOAD, GRT_CLASS_VSTORE};
+    index_pending = memory && sched.stream.indexed(grt_pair_mnemonic(uop));
+    integers = 0;
+
+    // Mask
+    if (grt_tb_renamed(decode.src[grt_pkg::NumSources - 1])) place_at(uop, inst, grt_pkg::NumSources - 1, 3, order);
+
+    // Other sources in decode order
+    for (int k = 0; k < grt_pkg::NumSources - 1; k++) begin
+      if (!decode.src[k].valid) continue;
+      position = -1;
+      if (memory && decode.src[k].domain == GRT_DOMAIN_INT) begin
+        position = integers;
+        integers++;
+      end else if (memory && decode.src[k].domain == GRT_DOMAIN_VEC) begin
+        position = index_pending ? 1 : 2;
+        index_pending = 1'b0;
+      end else if (!memory && decode.src[k].domain == GRT_DOMAIN_VEC) begin
+        for (int j = 2; j >= 0; j--) if (order[j] < 0) position = j;
+      end else if (inst.op_class != GRT_CLASS_V2S && decode.src[k].domain != GRT_DOMAIN_VEC) begin
+        position = 4;
+      end
+      if (grt_tb_renamed(decode.src[k])) place_at(uop, inst, k, position, order);
+    end
+  endfunction
+`endif
+
   // Convert one renamed slot, keeping a record of an eliminated move without sending it
   function bit build(grt_tb_uop uop, grt_rename_uop_t renamed, int cycle);
     grt_pair_inst inst;
@@ -151,6 +232,7 @@ class grt_pair_link;
     // Instruction, class and source places
     inst = new();
     inst.rename_inst = uop.inst;
+    inst.wide_values = wide_values;
     inst.pos = uop.uid;
     inst.name = uop.describe();
     inst.dest = grt_pair_operand(uop.inst.decode.dest);
@@ -160,7 +242,7 @@ class grt_pair_link;
     arrange(uop, inst, order);
     for (int j = 0; j < grt_sched_pkg::NumSources; j++)
       inst.src[j] = order[j] < 0 ? '0 : grt_pair_operand(uop.inst.decode.src[order[j]]);
-    inst.expected.data = 64'(uop.inst.result);
+    inst.expected.data = wide_values.pack(uop.inst.vector_dest(), uop.inst.result);
 
     // Reorder-buffer index in rename order, eliminated moves included
     op = new();
@@ -185,6 +267,10 @@ class grt_pair_link;
       op.src[j].tag = renamed.src[k].tag;
       op.src[j].ready = renamed.src[k].ready;
       op.producer[j] = sched.dispatch.owner[d][renamed.src[k].tag];
+`ifdef GRT_VECTOR
+      if (op.producer[j] != null && op.producer[j].inst.op_class == GRT_CLASS_V2S && inst.op_class < GRT_CLASS_VALU)
+        scalar_consumers++;
+`endif
     end
 
     // Destination, which an eliminated move shares with its source
@@ -244,6 +330,7 @@ class grt_pair_link;
   // Drive the scheduler's neighbours, then the redirect, resolutions and flush of both blocks
   function void drive(int cycle);
     grt_tb_uop uop;
+    grt_tb_uop waiting[$];
     grt_sched_tb_uop op;
     present(cycle);
     sched.exec.drive(cycle);
@@ -259,15 +346,25 @@ class grt_pair_link;
                                       grt_checkpoint_t'(rng.next());
     end
 
-    // Correct resolutions, up to the port count
+    // Correct resolutions whose hold has passed, oldest completion first, up to the port count
     resolutions.delete();
-    while (resolve_queue.size() != 0 && resolutions.size() < ResolveWidth) begin
-      uop = resolve_queue.pop_front();
-      if (uop.squashed || uop.resolved) continue;
+    waiting.delete();
+    foreach (resolve_queue[i]) begin
+      uop = resolve_queue[i];
+      if (uop.squashed || uop.resolved) begin
+        resolve_cycle.delete(uop.uid);
+        continue;
+      end
+      if (resolutions.size() == ResolveWidth || resolve_cycle[uop.uid] > cycle) begin
+        waiting.push_back(uop);
+        continue;
+      end
       env.ports.resolve[resolutions.size()].valid = 1'b1;
       env.ports.resolve[resolutions.size()].checkpoint = uop.renamed.checkpoint;
       resolutions.push_back(uop);
+      resolve_cycle.delete(uop.uid);
     end
+    resolve_queue = waiting;
 
     // Exception flush of the oldest micro-op that does not retire
     if (env.ports.flush) begin
@@ -293,12 +390,16 @@ class grt_pair_link;
 
   // Issues, masks, squash, confirmed wakeups and completions of the scheduler's cycle
   function void schedule(int cycle);
+    grt_sched_tb_uop window[$];
     for (int p = 0; p < NumPorts; p++)
       if (sched.ports.issue[p].valid) sched.exec.take_issue(p, sched.ports.issue[p], cycle);
     sched.model.close_cycle(cycle - 1);
     sched.exec.apply_masks(cycle);
     if (sched.exec.redirect_now != null || sched.exec.flush_now != null) begin
+      window = sched.dispatch.rob;
       sched.dispatch.squash(sched.exec.redirect_now, sched.exec.flush_now, cycle);
+      for (int i = sched.dispatch.rob.size(); i < window.size(); i++)
+        if (grt_pair_vector(origin[window[i].number].inst.decode)) vector_squashed++;
       sched.exec.squash(cycle);
 
       // Reuse the squashed entries, as a reorder buffer does, so that the window stays within 256 indices
@@ -317,7 +418,8 @@ class grt_pair_link;
       for (int w = 0; w < WbPorts; w++) begin
         wakeup = sched.ports.wakeup[d][w];
         if (!wakeup.valid) continue;
-        env.exec.value[d][wakeup.tag] = grt_tb_value_t'(sched.dispatch.phys[d][wakeup.tag].data);
+        env.exec.value[d][wakeup.tag] = wide_values.unpack(d == int'(GRT_DOMAIN_VEC),
+                                                           sched.dispatch.phys[d][wakeup.tag].data);
         env.exec.written[d][wakeup.tag] = 1'b1;
         env.exec.wake_cycle[d][wakeup.tag] = cycle;
         wakeups++;
@@ -330,11 +432,15 @@ class grt_pair_link;
     if (!origin.exists(run.uop.number))
       grt_tb_log::error($sformatf("testbench: completion of %s, which rename never presented", run.uop.describe()));
     uop = origin[run.uop.number];
-    uop.result = grt_tb_value_t'(run.value.data);
+    uop.result = wide_values.unpack(uop.inst.vector_dest(), run.value.data);
     if (run.value.poison) poisoned[uop.uid] = 1'b1;
     finishing.push_back(uop);
-    if (grt_tb_needs_checkpoint(uop.inst.decode) && uop.renamed.checkpoint_valid && !uop.mispredict)
+    if (grt_tb_needs_checkpoint(uop.inst.decode) && uop.renamed.checkpoint_valid && !uop.mispredict) begin
       resolve_queue.push_back(uop);
+      resolve_cycle[uop.uid] = env.cycle;
+      if (env.knobs.branch_latency_max != 0)
+        resolve_cycle[uop.uid] += rng.range(env.knobs.branch_latency_min, env.knobs.branch_latency_max);
+    end
   endfunction
 
   // Apply the resolutions sent in this cycle

@@ -38,6 +38,9 @@ module grt_pair_tb;
   grt_sched_pkg::grt_spec_t sched_exec_cancel_cm;
   grt_sched_pkg::grt_spec_t sched_exec_confirm_cm;
   grt_sched_pkg::grt_rob_ref_t [grt_sched_pkg::NumDividers-1:0] exec_sched_notice_ex;
+`ifdef GRT_VECTOR
+  grt_sched_pkg::grt_rob_ref_t vmem_sched_notice_ex;
+`endif
   grt_sched_pkg::grt_rob_ref_t branch_sched_redirect_ex;
   grt_sched_pkg::grt_rob_ref_t rob_sched_flush_rt;
   grt_sched_pkg::grt_sched_wakeup_t [grt_sched_pkg::NumDomains-1:0][grt_sched_pkg::WbPorts-1:0] sched_rename_wakeup_dl;
@@ -93,6 +96,9 @@ module grt_pair_tb;
     .sched_exec_cancel_cm    (sched_exec_cancel_cm),
     .sched_exec_confirm_cm   (sched_exec_confirm_cm),
     .exec_sched_notice_ex    (exec_sched_notice_ex),
+`ifdef GRT_VECTOR
+    .vmem_sched_notice_ex    (vmem_sched_notice_ex),
+`endif
     .branch_sched_redirect_ex(branch_sched_redirect_ex),
     .rob_sched_flush_rt      (rob_sched_flush_rt),
     .sched_rename_wakeup_dl  (sched_rename_wakeup_dl),
@@ -120,6 +126,9 @@ module grt_pair_tb;
     load_sched_status_ls = env.sched.ports.status;
     mem_sched_fill_ls = env.sched.ports.fill;
     exec_sched_notice_ex = env.sched.ports.notice;
+`ifdef GRT_VECTOR
+    vmem_sched_notice_ex = env.sched.ports.vector_notice;
+`endif
     branch_sched_redirect_ex = env.sched.ports.redirect;
     rob_sched_flush_rt = env.sched.ports.flush;
   endtask

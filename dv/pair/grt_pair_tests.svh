@@ -11,6 +11,30 @@ class grt_pair_test extends grt_tb_test;
   // Cycles in which S2 must have waited for the scheduler's dispatch ready alone
   int min_sched_held = 0;
 
+  // Vector work that a test of the vector build must reach: micro-ops sent of each vector class, vector-load
+  // notices, vector micro-ops dropped by a redirect or flush, and scalar micro-ops that read a V2S result
+  int min_vector_class = 0;
+  int min_vector_notices = 0;
+  int min_vector_squashed = 0;
+  int min_scalar_consumers = 0;
+
+  // Raise the vector share of a random stream in the vector build, with its minimum counts
+  function void vector_mix(grt_tb_knobs knobs);
+    if (!grt_tb_pkg::VectorBuild) return;
+    knobs.vector_rate = 300;
+    knobs.vector_mix_weight = '{10, 4, 5, 4, 5, 4, 2, 2};
+    knobs.vector_mask_rate = 350;
+    knobs.vector_burst_rate = 10;
+    knobs.min_four_sources = 300;
+    knobs.min_masked_memory = 100;
+    knobs.min_indexed_memory = 100;
+    knobs.min_vector_scalar = 300;
+    min_vector_class = 100;
+    min_vector_notices = 200;
+    min_vector_squashed = 100;
+    min_scalar_consumers = 50;
+  endfunction
+
   virtual function void configure_sched(grt_sched_tb_knobs knobs);
   endfunction
 endclass
@@ -31,6 +55,15 @@ class grt_pair_random extends grt_pair_test;
     knobs.min_eliminated = 200;
     mul_rate = 60;
     div_rate = 15;
+    vector_mix(knobs);
+
+    // Hold the checkpoints of correct branches and mispredict more wrong-path branches in the vector build.
+    // Its vector share thins out the branches, which would otherwise leave too few walks and wrong-path redirects.
+    if (grt_tb_pkg::VectorBuild) begin
+      knobs.branch_latency_min = 10;
+      knobs.branch_latency_max = 60;
+      knobs.wrong_mispredict_rate = 250;
+    end
   endfunction
 
   virtual function void configure_sched(grt_sched_tb_knobs knobs);
@@ -52,6 +85,7 @@ class grt_pair_random_full extends grt_pair_test;
     mul_rate = 100;
     div_rate = 150;
     min_sched_held = 200;
+    vector_mix(knobs);
   endfunction
 
   virtual function void configure_sched(grt_sched_tb_knobs knobs);
