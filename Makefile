@@ -334,12 +334,10 @@ $(PAIR_TESTS:%=test-pair.%): test-pair.%: build-pair_tb
 test-pair.%: build-pair_tb case-trace.%
 	@$(call run_test,pair.$*,build/pair_tb/grt_pair_tb,replay) +trace_file=build/cases/$*.trace
 
-# The longest vector-build replays take up to 150 s of processor time, which passes the default limit on a
+# The longest vector-build replays take up to 150 s of processor time, which exceeds the default limit on a
 # heavily loaded machine, so these checks get a longer wall-clock limit.
 test-pairv.%: TEST_TIMEOUT = $(PAIRV_TIMEOUT)
 PAIRV_TIMEOUT ?= 1200
-# The random stream's run with its checkpoint hold has no result yet (see README.md).
-KNOWN_ISSUES += pairv.random
 
 $(PAIR_TESTS:%=test-pairv.%): test-pairv.%: build-pair_tb_vector
 	@$(call run_test,pairv.$*,build/pair_tb_vector/grt_pair_tb,$*)

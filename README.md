@@ -227,7 +227,7 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 | Single-cycle dependents selected in the cycle after their producer | every link of a chain | every link of a 64-long chain; 0.768 of the links in a mixed stream of interleaved chains, where the others lose the select to an older eligible micro-op of their queue | `make test` (`sched.dir_alu_chain`, `sched.perf_chain`) |
 | Cycles from a load's select to its dependent's select on a hit | 4 | 4 in every directed case; in a load-heavy random stream at least 4, exactly 4 for 2,698 of 3,574 dependents, mean 5.99 | `make test` (`sched.dir_load_hit`, `sched.perf_load`) |
 | Pairing checks of `grt_rename` with `grt_sched` that pass | every one | 14 of 14: `pair.random`, `pair.random_full` (S2 waits for the scheduler's dispatch ready in 15,241 of 20,000 cycles) and the 12 integer and FP programs | `make test` (`pair.*`) |
-| Pairing checks of `grt_rename` with `grt_sched` in their vector builds that pass | every one | 18 of 19. The 17 programs of `CASES_INT`, `CASES_FP` and `CASES_VEC` pass. `crc`, `list` and `loops` exceeded the 600 s wall-clock limit at a load average near 30 and passed when the same build was run again without a limit, with 135 s, 123 s and 148 s of processor time, so the `pairv.*` checks have a limit of 1200 s (`PAIRV_TIMEOUT`). `pairv.random_full` passes, with S2 waiting for the scheduler's dispatch ready in 15,233 of 20,000 cycles. `pairv.random` is a known issue | `make test` (`pairv.*`) |
+| Pairing checks of `grt_rename` with `grt_sched` in their vector builds that pass | every one | 19 of 19. The 17 programs of `CASES_INT`, `CASES_FP` and `CASES_VEC` pass. `crc`, `list` and `loops` exceeded the 600 s wall-clock limit at a load average near 30 and passed when the same build was run again without a limit, with 135 s, 123 s and 148 s of processor time, so the `pairv.*` checks have a limit of 1200 s (`PAIRV_TIMEOUT`). `pairv.random` passes with 18,039 vector micro-ops sent, 1,833 vector-load notices, 74 walks and 1,666 scalar micro-ops that read a V2S result. `pairv.random_full` passes, with S2 waiting for the scheduler's dispatch ready in 15,233 of 20,000 cycles | `make test` (`pairv.*`) |
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
 | Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,717 in the hierarchical netlist, with 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
@@ -289,7 +289,6 @@ The release has the following limits, each described under known issues:
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
-| `pairv.random` not yet run with its checkpoint hold | Without the hold of correct branches' checkpoints, `pairv.random` passed every value, group, select and wakeup check but reached only 5 of the 10 walks it requires, because its vector share thins out the branches. The run with the hold has no result yet, so the check is listed in `KNOWN_ISSUES`. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. Only `progress` reaches the cancel mask of a load's status (cycle 10) and the replay (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are checked only by the random simulation `sched_formal_sim.random`. Only the age-matrix order and the oldest-request grant are proved unbounded, by k-induction (`formal_sched.age_induction`). The induction step of `wb` failed in two attempts, the first without and the second with one strengthening invariant, and the induction runs of `track`, `wakeup` and `progress`, which have none, were not run. Of the deeper bounded runs of `make formal-deep`, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. These runs are listed in `KNOWN_ISSUES`. See [doc/formal.rst](doc/formal.rst). |
 | Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
