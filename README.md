@@ -227,7 +227,7 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 | Single-cycle dependents selected in the cycle after their producer | every link of a chain | every link of a 64-long chain; 0.768 of the links in a mixed stream of interleaved chains, where the others lose the select to an older eligible micro-op of their queue | `make test` (`sched.dir_alu_chain`, `sched.perf_chain`) |
 | Cycles from a load's select to its dependent's select on a hit | 4 | 4 in every directed case; in a load-heavy random stream at least 4, exactly 4 for 2,698 of 3,574 dependents, mean 5.99 | `make test` (`sched.dir_load_hit`, `sched.perf_load`) |
 | Pairing checks of `grt_rename` with `grt_sched` that pass | every one | 14 of 14: `pair.random`, `pair.random_full` (S2 waits for the scheduler's dispatch ready in 15,241 of 20,000 cycles) and the 12 integer and FP programs | `make test` (`pair.*`) |
-| Pairing checks of `grt_rename` with `grt_sched` in their vector builds that pass | every one | 19 of 19. The 17 programs of `CASES_INT`, `CASES_FP` and `CASES_VEC` pass. `crc`, `list` and `loops` exceeded the 600 s wall-clock limit at a load average near 30 and passed when the same build was run again without a limit, with 135 s, 123 s and 148 s of processor time, so the `pairv.*` checks have a limit of 1200 s (`PAIRV_TIMEOUT`). `pairv.random` passes with 18,039 vector micro-ops sent, 1,833 vector-load notices, 74 walks and 1,666 scalar micro-ops that read a V2S result. `pairv.random_full` passes, with S2 waiting for the scheduler's dispatch ready in 15,233 of 20,000 cycles | `make test` (`pairv.*`) |
+| Pairing checks of `grt_rename` with `grt_sched` in their vector builds that pass | every one | 19 of 19. The 17 programs of `CASES_INT`, `CASES_FP` and `CASES_VEC` pass. At a load average near 30, `crc`, `list` and `loops` took 135 s, 123 s and 148 s of processor time but exceeded the 600 s wall-clock limit, so the `pairv.*` checks have a limit of 1200 s (`PAIRV_TIMEOUT`). At a load average near 10 they passed in 73 s, 54 s and 85 s. `pairv.random` passes with 18,039 vector micro-ops sent, 1,833 vector-load notices, 74 walks and 1,666 scalar micro-ops that read a V2S result. `pairv.random_full` passes, with S2 waiting for the scheduler's dispatch ready in 15,233 of 20,000 cycles | `make test` (`pairv.*`) |
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
 | Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,717 in the hierarchical netlist, with 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
