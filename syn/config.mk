@@ -8,10 +8,12 @@ ROOT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 # FLOW_VARIANT=small is the layout configuration: the scalar build at the small sizes of
 # GRT_SMALL, which keep every width of the group, retirement and walk paths.
 # FLOW_VARIANT=sched selects the issue scheduler, a design of its own, and FLOW_VARIANT=sched_vector
-# its vector build.
+# its vector build. FLOW_VARIANT=sched_small is the scheduler's layout configuration: the scalar
+# build at the small sizes of GRT_SCHED_SMALL, which keep every port, bus and width of the
+# wakeup-select loop and of the arrival path.
 ifeq ($(FLOW_VARIANT),vector)
 FILE_LIST := $(ROOT_DIR)/rtl/grt_vector.f
-else ifeq ($(FLOW_VARIANT),sched)
+else ifneq ($(filter sched sched_small,$(FLOW_VARIANT)),)
 FILE_LIST := $(ROOT_DIR)/rtl/sched/grt_sched.f
 else ifeq ($(FLOW_VARIANT),sched_vector)
 FILE_LIST := $(ROOT_DIR)/rtl/sched/grt_sched_vector.f
@@ -22,9 +24,12 @@ FILE_LIST_LINES := $(shell grep -v '^[[:space:]]*\(//\|$$\)' $(FILE_LIST))
 ifeq ($(FLOW_VARIANT),small)
 FILE_LIST_LINES += +define+GRT_SMALL
 endif
+ifeq ($(FLOW_VARIANT),sched_small)
+FILE_LIST_LINES += +define+GRT_SCHED_SMALL
+endif
 
 # Design
-ifneq ($(filter sched sched_vector,$(FLOW_VARIANT)),)
+ifneq ($(filter sched sched_vector sched_small,$(FLOW_VARIANT)),)
 export DESIGN_NAME = grt_sched
 else
 export DESIGN_NAME = grt_rename

@@ -46,6 +46,14 @@ set_output_delay -clock clk_i -min $logic_out_min [get_ports {sched_exec_cancel_
 set_input_delay -clock clk_i -max $flop_in_max [get_ports exec_sched_notice_ex*]
 set_input_delay -clock clk_i -min $flop_in_min [get_ports exec_sched_notice_ex*]
 
+# Vector load notice, sent from a flop of the vector load unit like the divider notices, vector
+# build only
+set vector_notice [get_ports -quiet vmem_sched_notice_ex*]
+if {[llength $vector_notice] > 0} {
+  set_input_delay -clock clk_i -max $flop_in_max $vector_notice
+  set_input_delay -clock clk_i -min $flop_in_min $vector_notice
+}
+
 # Redirect, formed by the branch unit's compare in the same cycle
 set_input_delay -clock clk_i -max $logic_in_max [get_ports branch_sched_redirect_ex*]
 set_input_delay -clock clk_i -min $flop_in_min [get_ports branch_sched_redirect_ex*]
