@@ -123,7 +123,7 @@ PAIR_CHECKS = $(PAIR_TESTS:%=pair.%) $(foreach case,$(CASES_INT) $(CASES_FP),pai
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep formal-sched clean
-.PHONY: pnr pnr-run pnr-check gls gls-reset gls-test build-gls gls-bug build-gls-bug
+.PHONY: pnr pnr-sched pnr-build pnr-run pnr-cells pnr-check gls gls-reset gls-test build-gls gls-bug build-gls-bug
 .PHONY: area area-report
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-wake_vector build-iq build-formal_sim \
@@ -441,31 +441,87 @@ synth-run:
 # The whole block is past the flow's reach on this machine, so the layout runs the small sizes
 # (FLOW_VARIANT=small, GRT_SMALL) from the same config and SDC. Every group, retirement and
 # walk width is kept, so the S2 path and the retirement path are each inside the one run.
-PNR_ORFS = $(FLOW_MAKE) FLOW_VARIANT=small
-PNR_RESULTS := $(call flow_dir,results,small)
+# The scheduler's layout (make pnr-sched) runs its small sizes the same way (FLOW_VARIANT=sched_small,
+# GRT_SCHED_SMALL) and keeps every module in synthesis as make synth does. The flow runs on 4
+# threads to bound the memory of detailed routing, which grows with the thread count.
+PNR_BUILD ?= rename
+rename_PNR_VARIANT := small
+rename_PNR_DESIGN := grt_rename
+rename_PNR_GROUP := pnr
+sched_PNR_VARIANT := sched_small
+sched_PNR_DESIGN := grt_sched
+sched_PNR_GROUP := pnr_sched
+sched_PNR_FLAGS := $(SYNTH_KEEP) NUM_CORES=4
+sched_PNR_CELL_LIMIT := 40000
+PNR_VARIANT = $($(PNR_BUILD)_PNR_VARIANT)
+PNR_GROUP = $($(PNR_BUILD)_PNR_GROUP)
+PNR_ORFS = $(FLOW_MAKE) FLOW_VARIANT=$(PNR_VARIANT) $($(PNR_BUILD)_PNR_FLAGS)
+PNR_RESULTS = $(call flow_dir,results,$(PNR_VARIANT),$($(PNR_BUILD)_PNR_DESIGN))
+PNR_LOGS = $(call flow_dir,logs,$(PNR_VARIANT),$($(PNR_BUILD)_PNR_DESIGN))
+PNR_REPORTS = $(call flow_dir,reports,$(PNR_VARIANT),$($(PNR_BUILD)_PNR_DESIGN))
 PNR_PERIOD := 3125
+
+# Peak memory of the flow, the largest of its steps, each of which is a process of its own
+PNR_PEAK := /Peak memory: [0-9]+KB/ { kb = $$NF; sub(/KB\.$$/, "", kb); \
+    if (kb + 0 > peak) { peak = kb + 0; step = FILENAME; sub(/.*\//, "", step) } } \
+  END { if (peak) printf "flow peak memory: %.2f GB in %s\n", peak / 1048576, step; \
+    else print "flow peak memory: not found" }
 
 # Check the final layout even after a failed flow, so that every missing report is listed.
 # The check times WC and BC again on 6_final.odb with the flow's SPEF, because the flow's
 # own timing report gives only the worst over both corners.
 pnr:
-	@rm -rf build/results/pnr
-	@$(CHECK) pnr pnr.flow --timeout 14400 -- $(SUBMAKE) pnr-run
-	@$(CHECK) pnr pnr.report --timeout 3600 -- $(SUBMAKE) pnr-check
-	@sed -n '/^  miss:/p; /^standard cells/,$$p' build/logs/pnr.report.log
-	@$(SUMMARY) pnr
+	@$(SUBMAKE) PNR_BUILD=rename pnr-build
+
+pnr-sched:
+	@$(SUBMAKE) PNR_BUILD=sched pnr-build
+
+pnr-build:
+	@rm -rf build/results/$(PNR_GROUP)
+	@start=$$(date +%s); \
+	$(CHECK) $(PNR_GROUP) $(PNR_GROUP).flow --timeout 14400 -- $(SUBMAKE) PNR_BUILD=$(PNR_BUILD) pnr-run; \
+	echo "flow wall time: $$(($$(date +%s) - start)) s"
+	@awk '$(PNR_PEAK)' $(PNR_LOGS)/*.log 2>/dev/null || echo "flow peak memory: no step log in $(PNR_LOGS)"
+	@$(CHECK) $(PNR_GROUP) $(PNR_GROUP).report --timeout 3600 -- $(SUBMAKE) PNR_BUILD=$(PNR_BUILD) pnr-check
+	@grep -h '^synthesized cells\|^layout stopped' build/logs/$(PNR_GROUP).flow.log || true
+	@sed -n '/^  miss:/p; /^standard cells/,$$p' build/logs/$(PNR_GROUP).report.log
+	@$(SUMMARY) $(PNR_GROUP)
 
 pnr-check:
 	@wc=$$($(PNR_ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	bc=$$($(PNR_ORFS) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
 	if [ -z "$$wc" ] || [ -z "$$bc" ]; then echo "no Liberty files from the flow"; exit 1; fi; \
 	env WC_LIB_FILES="$$wc" BC_LIB_FILES="$$bc" PNR_RESULTS=$(PNR_RESULTS) PNR_PERIOD=$(PNR_PERIOD) \
-	  PNR_LOGS=$(call flow_dir,logs,small) PNR_REPORTS=$(call flow_dir,reports,small) \
+	  PNR_LOGS=$(PNR_LOGS) PNR_REPORTS=$(PNR_REPORTS) \
 	  openroad -no_init -no_splash -exit syn/grt_pnr_check.tcl
 
 pnr-run:
 	$(PNR_ORFS) clean_all
+	$(PNR_ORFS) -j1 synth
+	@$(SUBMAKE) PNR_BUILD=$(PNR_BUILD) pnr-cells
 	$(PNR_ORFS) -j1 finish
+
+# Stop after synthesis past the build's cell limit, before a placement and routing that would run
+# out of memory on this machine. The count is that of every module with its instances, or of the
+# top module in a flat netlist.
+PNR_CELL_LIMIT = $($(PNR_BUILD)_PNR_CELL_LIMIT)
+PNR_CELLS := /^=== / { section = ($$2 == "design" ? "hier" : ($$2 == top ? "top" : "")) } \
+  section && $$NF == "cells" && $$1 ~ /^[0-9]+$$/ { count[section] = $$1 } \
+  /Chip area for top module/ { top_area = $$NF } \
+  /Chip area for module/ { name = $$(NF - 1); gsub(/[\\:\047]/, "", name); if (name == top) area = $$NF } \
+  END { if (top_area != "") area = top_area; \
+    if ("hier" in count) print count["hier"], area; else if ("top" in count) print count["top"], area }
+
+pnr-cells:
+ifneq ($(PNR_CELL_LIMIT),)
+	@set -- $$(awk -v top=$($(PNR_BUILD)_PNR_DESIGN) '$(PNR_CELLS)' $(PNR_REPORTS)/synth_stat.txt); \
+	cells=$${1:-}; \
+	if [ -z "$$cells" ]; then echo "synthesized cells: not parsed from $(PNR_REPORTS)/synth_stat.txt"; exit 1; fi; \
+	echo "synthesized cells: $$cells, $${2:-unknown} um^2 (limit $(PNR_CELL_LIMIT) cells)"; \
+	[ "$$cells" -le $(PNR_CELL_LIMIT) ] || { echo "layout stopped after synthesis, past the cell limit"; exit 1; }
+else
+	@echo "synthesized cells: no limit"
+endif
 
 # Area by unit and structure, outside CI
 # grt_area.py reads the netlist of make synth, in which every module is kept, sums each instance
