@@ -109,6 +109,7 @@ These targets run outside `make ci`, because each takes from a quarter of an hou
 |---|---|
 | `make synth` | synthesis of both builds at full size and static timing of each netlist, as described above |
 | `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `syn/grt_pnr_check.tcl` |
+| `make pnr-sched` | the same flow and check for the issue scheduler at its small sizes (see [Issue scheduler](#issue-scheduler)) |
 | `make gls` | the gate-level checks of the scalar netlist of `make synth` (see [dv/README.rst](dv/README.rst)) |
 | `make gls-bug` | `random_mix` on a copy of the scalar netlist with a deliberate test bug, which must fail |
 | `make area` | the area of every unit and structure of the scalar netlist of `make synth` (see [doc/area.rst](doc/area.rst)) |
@@ -219,6 +220,19 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 `make formal-sched` runs the scheduler's bounded formal proofs and their deliberate test bugs, which are also part of `make formal`, and `make test` runs the random simulation of their harness (`sched_formal_sim.random`, see [doc/formal.rst](doc/formal.rst)).
 
+`make pnr-sched` takes the scheduler through the same layout flow as `make pnr`, from the same `syn/config.mk` and `syn/grt_sched.sdc`, and checks the final layout with `syn/grt_pnr_check.tcl` at WC and BC.
+Every input and output except the clock has its own minimum and maximum delay in `syn/grt_sched.sdc`, so hold is checked at every port.
+The full block (250,864 cells after `make synth-sched`) is far past one layout run, so the target lays out the scalar build at the small sizes of `GRT_SCHED_SMALL` (`FLOW_VARIANT=sched_small`), with four entries in each queue and two fill identifiers.
+These two package parameters change only the depth of each queue, the entry index, the free count (`sched_status_free_qw`, 3 bits instead of 5) and the fill identifier of `load_sched_status_ls` and `mem_sched_fill_ls` (1 bit instead of 3).
+Every port and bus and every width of the wakeup-select loop and of the arrival path is kept: six dispatch slots, eight queues and issue ports, six writeback buses per domain with their 8-bit tags and 12-bit shadow masks, the three-stage delay line and the three-group skid buffer.
+The select of each queue chooses among four entries instead of 16, and each bus drives a quarter of the tag compares, so the select loop of the layout is shorter than at full size.
+Synthesis keeps every module, as in `make synth-sched`, and the flow runs on 4 threads to bound the memory of detailed routing.
+The flow stops after synthesis when the netlist has more than 40,000 cells, because the rename block's layout of 63,049 cells already took most of the machine's memory in detailed routing.
+On a machine with more memory you can lift the limit with `make pnr-sched PNR_CELL_LIMIT=`.
+The target prints the cells and area after synthesis, the flow's wall time and the peak memory of its largest step.
+The flow's files are in `build/orfs/*/asap7/grt_sched/sched_small`, and the table and the worst paths of each corner in `build/logs/pnr_sched.report.log`.
+Its pass criteria are those of `make pnr`: every net routed, no router DRC violation and no negative setup or hold slack at WC or BC.
+
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
 | Micro-ops issued per cycle from the first issue to the last, full groups of six independent micro-ops (ALU 42%, branch 8%, load 18%, store 7%, FMA 25%), which load the integer, memory and FP port groups to three quarters each | at least 5.7 | 5.96 | `make test` (`sched.perf_wide`) |
@@ -230,6 +244,12 @@ You run one of them with `make JOBS=2 test-pair.sort`.
 | Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,717 in the hierarchical netlist, with 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
+| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | small sizes, because the full-size hierarchical netlist has 250,864 cells | `make synth-sched` (`synth.sched`) |
+| Layout at the small sizes (`GRT_SCHED_SMALL`): cells, area, utilization | none, but the flow stops past 40,000 cells after synthesis | No layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan and `pnr_sched.flow` fails | `make pnr-sched` (`pnr_sched.flow`) |
+| Layout at the small sizes: nets routed, router DRC violations | every net, none | Not met, no layout. `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.report`) |
+| Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | Not met, no layout | `make pnr-sched` (`pnr_sched.report`) |
+| Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | Not met, no layout | `make pnr-sched` (`pnr_sched.report`) |
+| Wall time and peak memory of the layout flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
 | Top-level checks of the vector build | every one | 32 of 32 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all of at least 30, at most two waived with a reason | 33 of 35 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
 | Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit | 99.0% (204/206), every unit at least 97.0% (`grt_sched` has no point of its own) | `make coverage` (`coverage.sched`) |
@@ -287,6 +307,7 @@ The release has the following limits, each described under known issues:
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
+| Scheduler has no layout | `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth. Fewer entries therefore cannot bring the netlist under the limit while every port, bus and width of the arrival path is kept, and no smaller configuration was synthesized. The scheduler is timed only before placement. |
 | No vector pairing test | The pairing test runs the scalar builds of both blocks only. No `pairv.*` test over `CASES_VEC` exists. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. Only `progress` reaches the cancel mask of a load's status (cycle 10) and the replay (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are checked only by the random simulation `sched_formal_sim.random`. Only the age-matrix order and the oldest-request grant are proved unbounded, by k-induction (`formal_sched.age_induction`). The induction step of `wb` failed in two attempts, the first without and the second with one strengthening invariant, and the induction runs of `track`, `wakeup` and `progress`, which have none, were not run. Of the deeper bounded runs of `make formal-deep`, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. These runs are listed in `KNOWN_ISSUES`. See [doc/formal.rst](doc/formal.rst). |
