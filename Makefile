@@ -123,7 +123,7 @@ PAIR_CHECKS = $(PAIR_TESTS:%=pair.%) $(foreach case,$(CASES_INT) $(CASES_FP),pai
 REPLAYV_CHECKS = $(if $(strip $(CASES_VEC)),,replayv.none) $(foreach case,$(CASES_INT) $(CASES_FP) $(CASES_VEC),replayv.$(case))
 
 .PHONY: all ci lint test elab synth mutants coverage formal formal-deep formal-sched clean
-.PHONY: pnr pnr-sched pnr-build pnr-run pnr-cells pnr-check gls gls-reset gls-test build-gls gls-bug build-gls-bug
+.PHONY: pnr pnr-sched pnr-sched-units pnr-build pnr-run pnr-cells pnr-check gls gls-reset gls-test build-gls gls-bug build-gls-bug
 .PHONY: area area-report
 .PHONY: model
 .PHONY: build-tb build-tb_vector build-free build-free_small build-mvelim build-busy build-wake build-wake_vector build-iq build-formal_sim \
@@ -444,6 +444,11 @@ synth-run:
 # The scheduler's layout (make pnr-sched) runs its small sizes the same way (FLOW_VARIANT=sched_small,
 # GRT_SCHED_SMALL) and keeps every module in synthesis as make synth does. The flow runs on 4
 # threads to bound the memory of detailed routing, which grows with the thread count.
+# The scheduler is past the cell limit even at its small sizes, so make pnr-sched-units lays out
+# its units one after another from the same config (FLOW_VARIANT=sched_unit_<unit>) with the
+# budgets of grt_sched_unit.sdc on every port. make pnr-sched PNR_UNIT=<unit> runs one of them.
+# A unit runs at full size when its synthesized count is under the limit, else at its small
+# sizes (<unit>_PNR_SIZE=small). grt_sched_dispatch is left out, being past the limit alone.
 PNR_BUILD ?= rename
 rename_PNR_VARIANT := small
 rename_PNR_DESIGN := grt_rename
@@ -453,6 +458,16 @@ sched_PNR_DESIGN := grt_sched
 sched_PNR_GROUP := pnr_sched
 sched_PNR_FLAGS := $(SYNTH_KEEP) NUM_CORES=4
 sched_PNR_CELL_LIMIT := 40000
+PNR_UNITS := load wake iq_alu iq_mem
+iq_alu_PNR_DESIGN := grt_iq
+iq_mem_PNR_DESIGN := grt_iq
+wake_PNR_DESIGN := grt_sched_wake
+load_PNR_DESIGN := grt_sched_load
+sched_unit_PNR_VARIANT = sched_unit_$(PNR_UNIT)$(if $(filter small,$($(PNR_UNIT)_PNR_SIZE)),_small)
+sched_unit_PNR_DESIGN = $($(PNR_UNIT)_PNR_DESIGN)
+sched_unit_PNR_GROUP = pnr_sched_$(PNR_UNIT)
+sched_unit_PNR_FLAGS := $(SYNTH_KEEP) NUM_CORES=2
+sched_unit_PNR_CELL_LIMIT := 40000
 PNR_VARIANT = $($(PNR_BUILD)_PNR_VARIANT)
 PNR_GROUP = $($(PNR_BUILD)_PNR_GROUP)
 PNR_ORFS = $(FLOW_MAKE) FLOW_VARIANT=$(PNR_VARIANT) $($(PNR_BUILD)_PNR_FLAGS)
@@ -474,7 +489,18 @@ pnr:
 	@$(SUBMAKE) PNR_BUILD=rename pnr-build
 
 pnr-sched:
+ifeq ($(PNR_UNIT),)
 	@$(SUBMAKE) PNR_BUILD=sched pnr-build
+else ifeq ($($(PNR_UNIT)_PNR_DESIGN),)
+	@echo "unknown scheduler unit $(PNR_UNIT), expected one of $(PNR_UNITS)"; exit 1
+else
+	@$(SUBMAKE) PNR_BUILD=sched_unit pnr-build
+endif
+
+# Lay out every unit, one at a time to bound the memory, and count them all at the end
+pnr-sched-units:
+	@for unit in $(PNR_UNITS); do $(SUBMAKE) PNR_UNIT=$$unit pnr-sched || true; done
+	@status=0; for unit in $(PNR_UNITS); do $(SUMMARY) pnr_sched_$$unit || status=1; done; exit $$status
 
 pnr-build:
 	@rm -rf build/results/$(PNR_GROUP)

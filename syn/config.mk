@@ -11,9 +11,14 @@ ROOT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 # its vector build. FLOW_VARIANT=sched_small is the scheduler's layout configuration: the scalar
 # build at the small sizes of GRT_SCHED_SMALL, which keep every port, bus and width of the
 # wakeup-select loop and of the arrival path.
+# FLOW_VARIANT=sched_unit_<unit> lays out one unit of the scheduler from the scalar build on its
+# own, at full size or, with the suffix _small, at the sizes of GRT_SCHED_SMALL. The units are
+# iq_alu (grt_iq on port I0), iq_mem (grt_iq on port M0), wake (grt_sched_wake) and load
+# (grt_sched_load).
+SCHED_UNIT := $(patsubst sched_unit_%,%,$(patsubst %_small,%,$(filter sched_unit_%,$(FLOW_VARIANT))))
 ifeq ($(FLOW_VARIANT),vector)
 FILE_LIST := $(ROOT_DIR)/rtl/grt_vector.f
-else ifneq ($(filter sched sched_small,$(FLOW_VARIANT)),)
+else ifneq ($(filter sched sched_small,$(FLOW_VARIANT))$(SCHED_UNIT),)
 FILE_LIST := $(ROOT_DIR)/rtl/sched/grt_sched.f
 else ifeq ($(FLOW_VARIANT),sched_vector)
 FILE_LIST := $(ROOT_DIR)/rtl/sched/grt_sched_vector.f
@@ -24,20 +29,37 @@ FILE_LIST_LINES := $(shell grep -v '^[[:space:]]*\(//\|$$\)' $(FILE_LIST))
 ifeq ($(FLOW_VARIANT),small)
 FILE_LIST_LINES += +define+GRT_SMALL
 endif
-ifeq ($(FLOW_VARIANT),sched_small)
+ifneq ($(filter sched_small sched_unit_%_small,$(FLOW_VARIANT)),)
 FILE_LIST_LINES += +define+GRT_SCHED_SMALL
 endif
 
 # Design
 ifneq ($(filter sched sched_vector sched_small,$(FLOW_VARIANT)),)
 export DESIGN_NAME = grt_sched
+else ifneq ($(filter iq_alu iq_mem,$(SCHED_UNIT)),)
+export DESIGN_NAME = grt_iq
+else ifneq ($(filter wake load,$(SCHED_UNIT)),)
+export DESIGN_NAME = grt_sched_$(SCHED_UNIT)
+else ifneq ($(SCHED_UNIT),)
+$(error unknown scheduler unit $(SCHED_UNIT) in FLOW_VARIANT=$(FLOW_VARIANT))
 else
 export DESIGN_NAME = grt_rename
+endif
+
+# Pick the queue of a grt_iq unit, the first integer ALU queue or the first memory queue
+ifeq ($(SCHED_UNIT),iq_alu)
+export VERILOG_TOP_PARAMS = Port grt_sched_pkg::GRT_PORT_I0
+else ifeq ($(SCHED_UNIT),iq_mem)
+export VERILOG_TOP_PARAMS = Port grt_sched_pkg::GRT_PORT_M0
 endif
 export PLATFORM = asap7
 export VERILOG_FILES = $(addprefix $(ROOT_DIR)/,$(filter-out +%,$(FILE_LIST_LINES)))
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(FILE_LIST_LINES)))
+ifneq ($(SCHED_UNIT),)
+export SDC_FILE = $(SYN_DIR)/grt_sched_unit.sdc
+else
 export SDC_FILE = $(SYN_DIR)/$(DESIGN_NAME).sdc
+endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
