@@ -121,7 +121,7 @@ It uses the same `syn/config.mk` and `syn/grt_rename.sdc` as synthesis, at 3125 
 The flow's reports are in `build/orfs/reports/asap7/grt_rename/small`, its logs in `build/orfs/logs/asap7/grt_rename/small` and the final layout in `build/orfs/results/asap7/grt_rename/small`.
 The flow's own timing report gives only the worse of the two corners, so the report script times the final layout again at each corner with OpenROAD on `6_final.odb` and the flow's SPEF.
 It passes only if every net is routed, the router reports no DRC violation and neither corner has negative setup or hold slack, and a missing or unparsed report fails it.
-The table is in `build/logs/pnr.report.log` and the worst paths of each corner in `build/logs/pnr.sta.log`.
+The table and the worst paths of each corner are in `build/logs/pnr.report.log`.
 Detailed routing peaks at about 15 GB, so run `make pnr` on a machine with nothing else large running.
 
 `make gls-bug` shows that `gls.random_mix` can fail.
