@@ -110,6 +110,7 @@ These targets run outside `make ci`, because each takes from a quarter of an hou
 | `make synth` | synthesis of both builds at full size and static timing of each netlist, as described above |
 | `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `syn/grt_pnr_check.tcl` |
 | `make pnr-sched` | the same flow and check for the issue scheduler at its small sizes (see [Issue scheduler](#issue-scheduler)) |
+| `make pnr-sched-units` | the same flow and check for the scheduler's queues, wakeup unit and load unit, one at a time (`make pnr-sched PNR_UNIT=<unit>` runs one) |
 | `make gls` | the gate-level checks of the scalar netlist of `make synth` (see [dv/README.rst](dv/README.rst)) |
 | `make gls-bug` | `random_mix` on a copy of the scalar netlist with a deliberate test bug, which must fail |
 | `make area` | the area of every unit and structure of the scalar netlist of `make synth` (see [doc/area.rst](doc/area.rst)) |
@@ -233,6 +234,18 @@ The target prints the cells and area after synthesis, the flow's wall time and t
 The flow's files are in `build/orfs/*/asap7/grt_sched/sched_small`, and the table and the worst paths of each corner in `build/logs/pnr_sched.report.log`.
 Its pass criteria are those of `make pnr`: every net routed, no router DRC violation and no negative setup or hold slack at WC or BC.
 
+The scheduler is past the limit even at its small sizes, so `make pnr-sched-units` lays out its units one after another through the same flow and check.
+Each unit is a flow variant of `syn/config.mk` (`FLOW_VARIANT=sched_unit_<unit>`) with the unit as the top module and the file list of the scalar build.
+The units are `iq_alu` (`grt_iq` for port I0), `iq_mem` (`grt_iq` for port M0), `wake` (`grt_sched_wake`) and `load` (`grt_sched_load`), and `make pnr-sched PNR_UNIT=<unit>` runs one of them.
+A unit is laid out at full size when its netlist has at most 40,000 cells after synthesis, and otherwise at the small sizes of `GRT_SCHED_SMALL` (`<unit>_PNR_SIZE := small` in the Makefile).
+Every unit measured so far is under the limit at full size.
+All units share `syn/grt_sched_unit.sdc`, which gives every input and output except the clock the tightest budgets of `syn/grt_sched.sdc`.
+An input arrives at most 1,050 ps and at least 25 ps after the clock edge, an output must leave 1,050 ps for the receiver and meet a hold time of 15 ps, and the reset has the budget and the false path of `syn/grt_sched.sdc`.
+`syn/grt_sched.sdc` cannot serve the units, because it names each port of the block with its own budget.
+The unit layouts time each unit against these budgets, so a path between two units, such as the wakeup-select loop from a queue's select through `grt_sched_wake` back into the queues, is timed whole only before placement.
+`grt_sched_dispatch` is not laid out, because it alone has 66,784 cells at the small sizes, and the paths from dispatch into the queues are therefore timed only before placement (`make synth-sched`).
+The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sched_unit_<unit>`, and the table and worst paths of each unit are in `build/logs/pnr_sched_<unit>.report.log`.
+
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
 | Micro-ops issued per cycle from the first issue to the last, full groups of six independent micro-ops (ALU 42%, branch 8%, load 18%, store 7%, FMA 25%), which load the integer, memory and FP port groups to three quarters each | at least 5.7 | 5.96 | `make test` (`sched.perf_wide`) |
@@ -244,12 +257,15 @@ Its pass criteria are those of `make pnr`: every net routed, no router DRC viola
 | Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,717 in the hierarchical netlist, with 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
-| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | small sizes, because the full-size hierarchical netlist has 250,864 cells | `make synth-sched` (`synth.sched`) |
-| Layout at the small sizes (`GRT_SCHED_SMALL`): cells, area, utilization | none, but the flow stops past 40,000 cells after synthesis | No layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan and `pnr_sched.flow` fails | `make pnr-sched` (`pnr_sched.flow`) |
-| Layout at the small sizes: nets routed, router DRC violations | every net, none | Not met, no layout. `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.report`) |
-| Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | Not met, no layout | `make pnr-sched` (`pnr_sched.report`) |
-| Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | Not met, no layout | `make pnr-sched` (`pnr_sched.report`) |
-| Wall time and peak memory of the layout flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
+| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 250,864 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 11,131 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
+| Layout of the whole block at the small sizes (`GRT_SCHED_SMALL`) | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan. `pnr_sched.flow` fails, and `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.flow`, `pnr_sched.report`) |
+| Wall time and peak memory of the whole block's flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
+| Layout of `load` (`grt_sched_load`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 2,548 of 2,548 nets routed, no DRC violation. 2,699 cells, 309 µm², 48.6% | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
+| Layout of `load`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 776.0 ps at WC and 909.4 ps at BC, both from the fill input `mem_load_fill_ls` through the result match to `load_iq_result_cm`. Hold 3.3 ps at WC, from the select input `iq_load_select_sl` into the record register `record_q`, and 6.9 ps at BC, from the status input `load_sched_status_ls` into the confirm mask register | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
+| Layout of `load`: wall time and peak memory of the flow | none | 1,832 s from the start of the make to the end of the flow (1,729 s in the flow's steps, 1,168 s of them in detailed routing), and 1.57 GB in detailed routing, on a machine with a load average of about 27. The make around the flow was stopped during detailed routing when the machine fell to 3.0 GB available, but the flow went on to the end in its own process group, so `pnr_sched_load.flow` has no result and `pnr_sched_load.report` was run on its own with `make pnr-check PNR_BUILD=sched_unit PNR_UNIT=load` | `make pnr-sched PNR_UNIT=load` |
+| Layout of `iq_alu` (`grt_iq` for port I0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 18,376 cells and 2,129 µm² after synthesis. Both runs were stopped, one in the floorplan and one in synthesis, when the machine stayed under 3 GB available, so `pnr_sched_iq_alu.flow` and `pnr_sched_iq_alu.report` have no result | `make pnr-sched PNR_UNIT=iq_alu` |
+| Layout of `iq_mem` (`grt_iq` for port M0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 21,837 cells and 2,537 µm² after synthesis. The run was stopped in global placement when the machine stayed under 3 GB available, and the second run allowed was not made for lack of time, so `pnr_sched_iq_mem.flow` and `pnr_sched_iq_mem.report` have no result | `make pnr-sched PNR_UNIT=iq_mem` |
+| Layout of `wake` (`grt_sched_wake`) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no finished layout. 11,131 cells and 1,338 µm² after synthesis. The run had reached detailed routing when these figures were written, so `pnr_sched_wake.flow` and `pnr_sched_wake.report` have no result | `make pnr-sched PNR_UNIT=wake` |
 | Top-level checks of the vector build | every one | 32 of 32 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all of at least 30, at most two waived with a reason | 33 of 35 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
 | Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit | 99.0% (204/206), every unit at least 97.0% (`grt_sched` has no point of its own) | `make coverage` (`coverage.sched`) |
@@ -307,7 +323,7 @@ The release has the following limits, each described under known issues:
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
-| Scheduler has no layout | `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth. Fewer entries therefore cannot bring the netlist under the limit while every port, bus and width of the arrival path is kept, and no smaller configuration was synthesized. The scheduler is timed only before placement. |
+| Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, only `load` has a layout so far. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, and the run of `wake` had not finished. |
 | No vector pairing test | The pairing test runs the scalar builds of both blocks only. No `pairv.*` test over `CASES_VEC` exists. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. Only `progress` reaches the cancel mask of a load's status (cycle 10) and the replay (cycle 11). For the other properties a miss, the cancel of its dependents and their replay are checked only by the random simulation `sched_formal_sim.random`. Only the age-matrix order and the oldest-request grant are proved unbounded, by k-induction (`formal_sched.age_induction`). The induction step of `wb` failed in two attempts, the first without and the second with one strengthening invariant, and the induction runs of `track`, `wakeup` and `progress`, which have none, were not run. Of the deeper bounded runs of `make formal-deep`, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. These runs are listed in `KNOWN_ISSUES`. See [doc/formal.rst](doc/formal.rst). |
