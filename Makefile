@@ -500,7 +500,12 @@ endif
 # Lay out every unit, one at a time to bound the memory, and count them all at the end
 pnr-sched-units:
 	@for unit in $(PNR_UNITS); do $(SUBMAKE) PNR_UNIT=$$unit pnr-sched || true; done
-	@status=0; for unit in $(PNR_UNITS); do $(SUMMARY) pnr_sched_$$unit || status=1; done; exit $$status
+	@status=0; for unit in $(PNR_UNITS); do \
+	  for check in flow report; do \
+	    test -f build/results/pnr_sched_$$unit/pnr_sched_$$unit.$$check || { echo "failed: no result for pnr_sched_$$unit.$$check"; status=1; }; \
+	  done; \
+	  $(SUMMARY) pnr_sched_$$unit || status=1; \
+	done; exit $$status
 
 pnr-build:
 	@rm -rf build/results/$(PNR_GROUP)
