@@ -262,7 +262,7 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Wall time and peak memory of the whole block's flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
 | Layout of `load` (`grt_sched_load`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 2,548 of 2,548 nets routed, no DRC violation. 2,699 cells, 309 µm², 48.6% | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
 | Layout of `load`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 776.0 ps at WC and 909.4 ps at BC, both from the fill input `mem_load_fill_ls` through the result match to `load_iq_result_cm`. Hold 3.3 ps at WC, from the select input `iq_load_select_sl` into the record register `record_q`, and 6.9 ps at BC, from the status input `load_sched_status_ls` into the confirm mask register | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
-| Layout of `load`: wall time and peak memory of the flow | none | 1,832 s from the start of the make to the end of the flow (1,729 s in the flow's steps, 1,168 s of them in detailed routing), and 1.57 GB in detailed routing, on a machine with a load average of about 27. The make around the flow was stopped during detailed routing when the machine fell to 3.0 GB available, but the flow went on to the end in its own process group, so `pnr_sched_load.flow` has no result and `pnr_sched_load.report` was run on its own with `make pnr-check PNR_BUILD=sched_unit PNR_UNIT=load` | `make pnr-sched PNR_UNIT=load` |
+| Layout of `load`: wall time and peak memory of the flow | none | 1,832 s from the start of the make to the end of the flow (1,729 s in the flow's steps, 1,168 s of them in detailed routing), and 1.57 GB in detailed routing, on a machine with a load average of about 27. The make around the flow was stopped during detailed routing when the machine fell to 3.0 GB available, but the flow went on to the end in its own process group, so `pnr_sched_load.flow` has no result and `pnr_sched_load.report` was run on its own with `make pnr-check PNR_BUILD=sched_unit PNR_UNIT=load`. A second run, started by mistake while `wake` was running, cleaned the unit's flow folders and was stopped in detailed routing, so the layout files and the check's result are gone and only the report log of the first run, `build/logs/pnr_sched_load.report.log`, is left | `make pnr-sched PNR_UNIT=load` |
 | Layout of `iq_alu` (`grt_iq` for port I0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 18,376 cells and 2,129 µm² after synthesis. Both runs were stopped, one in the floorplan and one in synthesis, when the machine stayed under 3 GB available, so `pnr_sched_iq_alu.flow` and `pnr_sched_iq_alu.report` have no result | `make pnr-sched PNR_UNIT=iq_alu` |
 | Layout of `iq_mem` (`grt_iq` for port M0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 21,837 cells and 2,537 µm² after synthesis. The run was stopped in global placement when the machine stayed under 3 GB available, and the second run allowed was not made for lack of time, so `pnr_sched_iq_mem.flow` and `pnr_sched_iq_mem.report` have no result | `make pnr-sched PNR_UNIT=iq_mem` |
 | Layout of `wake` (`grt_sched_wake`) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no finished layout. 11,131 cells and 1,338 µm² after synthesis. The run had reached detailed routing when these figures were written, so `pnr_sched_wake.flow` and `pnr_sched_wake.report` have no result | `make pnr-sched PNR_UNIT=wake` |
