@@ -238,7 +238,7 @@ The scheduler is past the limit even at its small sizes, so `make pnr-sched-unit
 Each unit is a flow variant of `syn/config.mk` (`FLOW_VARIANT=sched_unit_<unit>`) with the unit as the top module and the file list of the scalar build.
 The units are `iq_alu` (`grt_iq` for port I0), `iq_mem` (`grt_iq` for port M0), `wake` (`grt_sched_wake`) and `load` (`grt_sched_load`), and `make pnr-sched PNR_UNIT=<unit>` runs one of them.
 A unit is laid out at full size when its netlist has at most 40,000 cells after synthesis, and otherwise at the small sizes of `GRT_SCHED_SMALL` (`<unit>_PNR_SIZE := small` in the Makefile).
-Every unit measured so far is under the limit at full size.
+All four units are under the limit at full size, so none of them uses the small sizes.
 All units share `syn/grt_sched_unit.sdc`, which gives every input and output except the clock the tightest budgets of `syn/grt_sched.sdc`.
 An input arrives at most 1,050 ps and at least 25 ps after the clock edge, an output must leave 1,050 ps for the receiver and meet a hold time of 15 ps, and the reset has the budget and the false path of `syn/grt_sched.sdc`.
 `syn/grt_sched.sdc` cannot serve the units, because it names each port of the block with its own budget.
