@@ -118,6 +118,8 @@ These targets run outside `make ci`, because each takes from a quarter of an hou
 |---|---|
 | `make synth` | synthesis of both builds at full size and static timing of each netlist, as described above |
 | `make pnr` | the OpenROAD flow scripts for ASAP7 from synthesis to the final layout, then `syn/grt_pnr_check.tcl` |
+| `make pnr-sched` | the same flow and check for the issue scheduler at its small sizes (see [Issue scheduler](#issue-scheduler)) |
+| `make pnr-sched-units` | the same flow and check for the scheduler's queues, wakeup unit and load unit, one at a time (`make pnr-sched PNR_UNIT=<unit>` runs one) |
 | `make gls` | the gate-level checks of the scalar netlist of `make synth` (see [dv/README.rst](dv/README.rst)) |
 | `make gls-bug` | `random_mix` on a copy of the scalar netlist with a deliberate test bug, which must fail |
 | `make gls-sched` | the gate-level checks of the scheduler's netlist, by default that of `make synth-sched` (see [Gate-level checks of the scheduler](#gate-level-checks-of-the-scheduler)) |
@@ -131,7 +133,7 @@ It uses the same `syn/config.mk` and `syn/grt_rename.sdc` as synthesis, at 3125 
 The flow's reports are in `build/orfs/reports/asap7/grt_rename/small`, its logs in `build/orfs/logs/asap7/grt_rename/small` and the final layout in `build/orfs/results/asap7/grt_rename/small`.
 The flow's own timing report gives only the worse of the two corners, so the report script times the final layout again at each corner with OpenROAD on `6_final.odb` and the flow's SPEF.
 It passes only if every net is routed, the router reports no DRC violation and neither corner has negative setup or hold slack, and a missing or unparsed report fails it.
-The table is in `build/logs/pnr.report.log` and the worst paths of each corner in `build/logs/pnr.sta.log`.
+The table and the worst paths of each corner are in `build/logs/pnr.report.log`.
 Detailed routing peaks at about 15 GB, so run `make pnr` on a machine with nothing else large running.
 
 `make gls-bug` shows that `gls.random_mix` can fail.
@@ -232,6 +234,31 @@ In each build it checks the figures of every scheduler unit and the cover points
 `make model` runs the Murphi models of the load replay rules outside `make ci` ([doc/scheduler_model.rst](doc/scheduler_model.rst)), and `make synth-sched` synthesizes and times the block at 320 MHz.
 `make formal-sched` runs the scheduler's bounded formal proofs, the induction proof of the age matrix and their deliberate test bugs, which are also part of `make formal`, and `make test` runs the random simulation of their harness with every property and strengthening invariant (`sched_formal_sim.random`, see [doc/formal.rst](doc/formal.rst)). `make formal-deep` runs the longer scheduler proofs outside CI: the bounded `age` proof, the deeper bounded proofs and the induction proofs of `track`, `wb`, `wakeup` and `progress`, of which `wb_induction` passes.
 
+`make pnr-sched` takes the scheduler through the same layout flow as `make pnr`, from the same `syn/config.mk` and `syn/grt_sched.sdc`, and checks the final layout with `syn/grt_pnr_check.tcl` at WC and BC.
+Every input and output except the clock has its own minimum and maximum delay in `syn/grt_sched.sdc`, so hold is checked at every port.
+The full block (250,864 cells after `make synth-sched`) is far past one layout run, so the target lays out the scalar build at the small sizes of `GRT_SCHED_SMALL` (`FLOW_VARIANT=sched_small`), with four entries in each queue and two fill identifiers.
+These two package parameters change only the depth of each queue, the entry index, the free count (`sched_status_free_qw`, 3 bits instead of 5) and the fill identifier of `load_sched_status_ls` and `mem_sched_fill_ls` (1 bit instead of 3).
+Every port and bus and every width of the wakeup-select loop and of the arrival path is kept: six dispatch slots, eight queues and issue ports, six writeback buses per domain with their 8-bit tags and 12-bit shadow masks, the three-stage delay line and the three-group skid buffer.
+The select of each queue chooses among four entries instead of 16, and each bus drives a quarter of the tag compares, so the select loop of the layout is shorter than at full size.
+Synthesis keeps every module, as in `make synth-sched`, and the flow runs on 4 threads to bound the memory of detailed routing.
+The flow stops after synthesis when the netlist has more than 40,000 cells, because the rename block's layout of 63,049 cells already took most of the machine's memory in detailed routing.
+On a machine with more memory you can lift the limit with `make pnr-sched PNR_CELL_LIMIT=`.
+The target prints the cells and area after synthesis, the flow's wall time and the peak memory of its largest step.
+The flow's files are in `build/orfs/*/asap7/grt_sched/sched_small`, and the table and the worst paths of each corner in `build/logs/pnr_sched.report.log`.
+Its pass criteria are those of `make pnr`: every net routed, no router DRC violation and no negative setup or hold slack at WC or BC.
+
+The scheduler is past the limit even at its small sizes, so `make pnr-sched-units` lays out its units one after another through the same flow and check.
+Each unit is a flow variant of `syn/config.mk` (`FLOW_VARIANT=sched_unit_<unit>`) with the unit as the top module and the file list of the scalar build.
+The units are `iq_alu` (`grt_iq` for port I0), `iq_mem` (`grt_iq` for port M0), `wake` (`grt_sched_wake`) and `load` (`grt_sched_load`), and `make pnr-sched PNR_UNIT=<unit>` runs one of them.
+A unit is laid out at full size when its netlist has at most 40,000 cells after synthesis, and otherwise at the small sizes of `GRT_SCHED_SMALL` (`<unit>_PNR_SIZE := small` in the Makefile).
+All four units are under the limit at full size, so none of them uses the small sizes.
+All units share `syn/grt_sched_unit.sdc`, which gives every input and output except the clock the tightest budgets of `syn/grt_sched.sdc`.
+An input arrives at most 1,050 ps and at least 25 ps after the clock edge, an output must leave 1,050 ps for the receiver and meet a hold time of 15 ps, and the reset has the budget and the false path of `syn/grt_sched.sdc`.
+`syn/grt_sched.sdc` cannot serve the units, because it names each port of the block with its own budget.
+The unit layouts time each unit against these budgets, so a path between two units, such as the wakeup-select loop from a queue's select through `grt_sched_wake` back into the queues, is timed whole only before placement.
+`grt_sched_dispatch` is not laid out, because it alone has 66,784 cells at the small sizes, and the paths from dispatch into the queues are therefore timed only before placement (`make synth-sched`).
+The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sched_unit_<unit>`, and the table and worst paths of each unit are in `build/logs/pnr_sched_<unit>.report.log`.
+
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
 | Micro-ops issued per cycle from the first issue to the last, full groups of six independent micro-ops (ALU 42%, branch 8%, load 18%, store 7%, FMA 25%), which load the integer, memory and FP port groups to three quarters each | at least 5.7 | 5.96 | `make test` (`sched.perf_wide`) |
@@ -247,6 +274,15 @@ In each build it checks the figures of every scheduler unit and the cover points
 | Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the netlist of the small sizes flattened onto the cells' Liberty functions, 5,879 cycles with 515 misses and 213 retries, in 6 s after a build of 34 min 7 s that peaked at 3.6 GB. Not run on the full-size netlist | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
 | Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 52 on the netlist of the small sizes by the testbench's issue check (port 0 issues destination 434 where 435 is expected), after a build of 32 min 36 s that peaked at 3.6 GB. Not run on the full-size netlist | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
+| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 250,864 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 11,131 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
+| Layout of the whole block at the small sizes (`GRT_SCHED_SMALL`) | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan. `pnr_sched.flow` fails, and `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.flow`, `pnr_sched.report`) |
+| Wall time and peak memory of the whole block's flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
+| Layout of `load` (`grt_sched_load`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 2,548 of 2,548 nets routed, no DRC violation. 2,699 cells, 309 µm², 48.6% | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
+| Layout of `load`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 776.0 ps at WC and 909.4 ps at BC, both from the fill input `mem_load_fill_ls` through the result match to `load_iq_result_cm`. Hold 3.3 ps at WC, from the select input `iq_load_select_sl` into the record register `record_q`, and 6.9 ps at BC, from the status input `load_sched_status_ls` into the confirm mask register | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
+| Layout of `load`: wall time and peak memory of the flow | none | 1,832 s from the start of the make to the end of the flow (1,729 s in the flow's steps, 1,168 s of them in detailed routing), and 1.57 GB in detailed routing, on a machine with a load average of about 27. The make around the flow was stopped during detailed routing when the machine fell to 3.0 GB available, but the flow went on to the end in its own process group, so `pnr_sched_load.flow` has no result and `pnr_sched_load.report` was run on its own with `make pnr-check PNR_BUILD=sched_unit PNR_UNIT=load`. A second run, started by mistake while `wake` was running, cleaned the unit's flow folders and was stopped in detailed routing, so the layout files and the check's result are gone and only the report log of the first run, `build/logs/pnr_sched_load.report.log`, is left | `make pnr-sched PNR_UNIT=load` |
+| Layout of `iq_alu` (`grt_iq` for port I0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 18,376 cells and 2,129 µm² after synthesis. Both runs were stopped, one in the floorplan and one in synthesis, when the machine stayed under 3 GB available, so `pnr_sched_iq_alu.flow` and `pnr_sched_iq_alu.report` have no result | `make pnr-sched PNR_UNIT=iq_alu` |
+| Layout of `iq_mem` (`grt_iq` for port M0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 21,837 cells and 2,537 µm² after synthesis. The run was stopped in global placement when the machine stayed under 3 GB available, and the second run allowed was not made for lack of time, so `pnr_sched_iq_mem.flow` and `pnr_sched_iq_mem.report` have no result | `make pnr-sched PNR_UNIT=iq_mem` |
+| Layout of `wake` (`grt_sched_wake`) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no finished layout. 11,131 cells and 1,338 µm² after synthesis. The run had reached detailed routing when these figures were written, so `pnr_sched_wake.flow` and `pnr_sched_wake.report` have no result | `make pnr-sched PNR_UNIT=wake` |
 | Top-level checks of the vector build | every one | 32 of 32 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all of at least 30, at most two waived with a reason | 33 of 35 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
 | Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit, in each build | scalar 99.0% (203/205), every unit at least 98.5% (`grt_sched` has no point of its own); vector 100% (210/210) | `make coverage-report.sched`, `make coverage-report.sched_vector` (`coverage.sched`, `coverage.sched_vector`) |
@@ -352,6 +388,7 @@ The release has the following limits, each described under known issues:
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler's top-level gate-level test only at the small sizes | `gls_sched.random_load` and its test bug have run only on the scheduler's netlist of the small sizes (`GRT_SCHED_SMALL`), because the full-size netlist of the dispatch timing change came too late for a Verilator build of about half an hour. Of the full-size netlist only `gls_sched.reset` has run, and passed. Both targets take the full-size netlist of `make synth-sched` without a change. |
 | Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
+| Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, only `load` has a layout so far. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, and the run of `wake` had not finished. |
 | Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. A load's miss status comes in cycle 9, its cancel mask in cycle 10 and the replay select in cycle 11, so `wb` reaches the miss but not the cancel or the replay, `track` and `wakeup` reach none of them, and only `progress` reaches all three. Two properties are proved unbounded by k-induction in `make formal-deep`: the age-matrix order and the oldest-request grant (`formal_sched.age_induction`, also in `make formal-sched`), and `wb` (`formal_sched.wb_induction`, 989 s, with three strengthening invariants). `track`, `wakeup` and `progress` stay bounded after two attempts each with strengthening invariants: the induction step of `track` failed once on a class table that the solver could choose freely and then had no result within 40 minutes, that of `wakeup` failed once on `l_producer_owner` and then had no result within 50 minutes, and that of `progress` had no result after 51 minutes and then failed on `l_producer_owner`. The wakeup and progress invariants lack one that ties every held vector bit to a load whose status is still to come. Of the deeper bounded runs, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. The unfinished runs are listed in `KNOWN_ISSUES`. Every strengthening invariant also runs in `sched_formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | Full coverage run not measured with the scheduler's vector build | The scheduler's two coverage builds were measured from their own checks, each run with `COVERAGE=1`, and then merged with `make coverage-report.sched` and `make coverage-report.sched_vector`. A full `make JOBS=3 coverage` from no data was stopped after 78 minutes, at a load average of about 30, while it was still building the 16 testbenches. The rename block's checks were therefore not rerun with this change, `make coverage` itself has not passed in one run with both scheduler builds, and the wall time of the whole run is not known. The rename block's figures above are from earlier runs. |
