@@ -988,7 +988,7 @@ Neither specification fixes every part of that connection, and the pairing testb
    * - Retirement
      - A micro-op retires no earlier than its writeback slot, after its branch resolution, and only once its confirmed wakeup has reached rename.
        The last condition delays retirement by up to two cycles past the writeback slot.
-       It is needed because the rename block's checker (``a_wakeup_inflight``) accepts a wakeup only for a tag whose micro-op has not retired, and because a flush clears that record while the scheduler still sends the wakeups of older micro-ops.
+       It is needed because the rename block takes the wakeup of a tag only until the cycle in which its micro-op retires (``doc/interface.rst``), and its checker ``a_wakeup_inflight`` enforces that rule.
        An eliminated move retires once the wakeup of its tag has reached rename.
 
 The pairing tests run the rename testbench's decoder, reference model and reorder buffer and the scheduler testbench's load pipe, dividers, execution model and reference model around both blocks.

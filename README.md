@@ -228,6 +228,7 @@ It also runs the pairing test, in which the rename block's dispatch output feeds
 The same test runs in the vector builds of both blocks as `pairv.random`, `pairv.random_full` and `pairv.<case>` for every program of `CASES_INT`, `CASES_FP` and `CASES_VEC`.
 The rename testbench's reference model checks every renamed group, the scheduler testbench's model checks every select, mask and wakeup, and every retired value is compared with the Spike trace or the random stream's architectural model.
 You run one of them with `make JOBS=2 test-pair.sort`.
+The reorder buffer of the pairing test retires a micro-op only once its confirmed wakeup has reached the rename block, because the rename block takes the wakeup of a tag only until the cycle in which its micro-op retires ([doc/interface.rst](doc/interface.rst)). This costs up to two cycles of retirement past the writeback slot.
 `make lint` and `make elab` include the scheduler as the builds `sched` and `sched_vector`, and `make mutants` runs its own table.
 `make coverage` merges the checks of the scalar build (`sched.*`, `sched_replay.*`, `wake.*` and the `iq.*` tests of the scalar queues) as the build `sched`, and those of the vector build (`schedv.*`, `schedv_replay.*`, `wakev.*`, `iq.random_vec` and `iq.random_vmem`) as the build `sched_vector`.
 In each build it checks the figures of every scheduler unit and the cover points of the test plan, which are bound into `grt_sched` from `rtl/sched/checkers/grt_sched_cover.sv`.
@@ -389,7 +390,6 @@ The release has the following limits, each described under known issues:
 | Scheduler's top-level gate-level test only at the small sizes | `gls_sched.random_load` and its test bug have run only on the scheduler's netlist of the small sizes (`GRT_SCHED_SMALL`), because the full-size netlist of the dispatch timing change came too late for a Verilator build of about half an hour. Of the full-size netlist only `gls_sched.reset` has run, and passed. Both targets take the full-size netlist of `make synth-sched` without a change. |
 | Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
 | Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, only `load` has a layout so far. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, and the run of `wake` had not finished. |
-| Retirement must wait for the confirmed wakeup | The rename block's checker `a_wakeup_inflight` accepts a wakeup only for a tag whose micro-op has neither retired nor been flushed, but [doc/interface.rst](doc/interface.rst) states no such rule. The scheduler sends the confirmed wakeup two cycles after the writeback slot, and allows retirement from the slot itself. In the pairing test the reorder buffer therefore retires a micro-op only once its confirmed wakeup has reached the rename block, which costs up to two cycles of retirement. Whether the checker or the specification is right is open. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. A load's miss status comes in cycle 9, its cancel mask in cycle 10 and the replay select in cycle 11, so `wb` reaches the miss but not the cancel or the replay, `track` and `wakeup` reach none of them, and only `progress` reaches all three. Two properties are proved unbounded by k-induction in `make formal-deep`: the age-matrix order and the oldest-request grant (`formal_sched.age_induction`, also in `make formal-sched`), and `wb` (`formal_sched.wb_induction`, 989 s, with three strengthening invariants). `track`, `wakeup` and `progress` stay bounded after two attempts each with strengthening invariants: the induction step of `track` failed once on a class table that the solver could choose freely and then had no result within 40 minutes, that of `wakeup` failed once on `l_producer_owner` and then had no result within 50 minutes, and that of `progress` had no result after 51 minutes and then failed on `l_producer_owner`. The wakeup and progress invariants lack one that ties every held vector bit to a load whose status is still to come. Of the deeper bounded runs, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. The unfinished runs are listed in `KNOWN_ISSUES`. Every strengthening invariant also runs in `sched_formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | Full coverage run not measured with the scheduler's vector build | The scheduler's two coverage builds were measured from their own checks, each run with `COVERAGE=1`, and then merged with `make coverage-report.sched` and `make coverage-report.sched_vector`. A full `make JOBS=3 coverage` from no data was stopped after 78 minutes, at a load average of about 30, while it was still building the 16 testbenches. The rename block's checks were therefore not rerun with this change, `make coverage` itself has not passed in one run with both scheduler builds, and the wall time of the whole run is not known. The rename block's figures above are from earlier runs. |
 | Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
