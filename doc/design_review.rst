@@ -206,7 +206,7 @@ The replay models of ``make model`` (``doc/scheduler_model.rst``) were written a
      - In the vector build, vmv.x.s, vcpop.m, vfirst.m and vfmv.f.s issue on V0 with a scalar result while every integer and FP writeback port is taken.
      - Medium
      - V0 shares one integer and one FP writeback port through the reservation vectors, at a latency that no other user of the port has.
-     - ``schedv.random_vector``, ``wakev.vector``, the wakeup checker's writeback-port assertions
+     - ``schedv.random_vector``, ``pairv.random``, ``wakev.vector``, the wakeup checker's writeback-port assertions
    * - SR-5
      - The flip-flop estimate of 11,800 bits left out the age matrices, undersized the skid buffer and the delay line with its squash indices.
      - Medium

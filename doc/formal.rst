@@ -610,7 +610,7 @@ Every one of them also runs as a concurrent assertion in ``sched_formal_sim.rand
    * - ``l_source_clean``, ``l_consumer_seen``
      - A source that is not ready holds no vector. A ready source with a vector has seen its producer's broadcast, so the producer is issued, has no copy in flight, and holds no vector bit, and for a load no own bit, that the source lacks.
    * - ``l_progress_slot``
-     - The shadow slots in the status pipeline of ``grt_sched_load`` follow the slot counter.
+     - The slot counters of ``grt_sched_load``, from which it names the slots whose status and masks are due, stay below ``ShadowSlots``.
    * - ``l_progress_regrant``, ``l_progress_wait``
      - An entry is granted again at the earliest four cycles after its last grant, and an entry that has waited *w* cycles has at most 3 − *w* older entries left that were not granted in those cycles.
 

@@ -1058,23 +1058,15 @@ module grt_sched_formal_harness
     end
   end
 
-  // Shadow slots of the loads in the status pipeline follow the slot counter
+  // Shadow slot counters stay in range
+  // The load unit names the slots of the loads whose status and masks are due from its counter,
+  // so the counter alone must be bounded.
   logic slot_wrong;
 
   always_comb begin
     slot_wrong = 1'b0;
     for (int unsigned p = 0; p < NumLoadPorts; p++) begin
-      grt_shadow_slot_t slot;
-      slot = u_grt_sched.u_grt_sched_load.slot_q[p];
-      slot_wrong |= slot >= grt_shadow_slot_t'(ShadowSlots);
-      for (int unsigned k = 0; k < 4; k++) begin
-        slot_wrong |= u_grt_sched.u_grt_sched_load.track_q[p][k].valid
-            && u_grt_sched.u_grt_sched_load.track_q[p][k].slot
-            != grt_shadow_slot_t'((int'(slot) + ShadowSlots - 1 - k) % ShadowSlots);
-      end
-      slot_wrong |= u_grt_sched.u_grt_sched_load.status_valid_q[p]
-          && u_grt_sched.u_grt_sched_load.status_q[p].slot
-          != grt_shadow_slot_t'((int'(slot) + 1) % ShadowSlots);
+      slot_wrong |= u_grt_sched.u_grt_sched_load.slot_q[p] >= grt_shadow_slot_t'(ShadowSlots);
     end
   end
 
