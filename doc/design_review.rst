@@ -211,4 +211,4 @@ The replay models of ``make model`` (``doc/scheduler_model.rst``) were written a
      - The flip-flop estimate of 11,800 bits left out the age matrices, undersized the skid buffer and the delay line with its squash indices.
      - Medium
      - The budget is restated at about 14,400 bits, and stored vectors keep only the bits that can still be live.
-     - ``make synth-sched`` (``synth.sched``), 13,717 flip-flop bits in the hierarchical netlist
+     - ``make synth-sched`` (``synth.sched``), 13,598 flip-flop bits in the hierarchical netlist

@@ -237,7 +237,7 @@ In each build it checks the figures of every scheduler unit and the cover points
 
 `make pnr-sched` takes the scheduler through the same layout flow as `make pnr`, from the same `syn/config.mk` and `syn/grt_sched.sdc`, and checks the final layout with `syn/grt_pnr_check.tcl` at WC and BC.
 Every input and output except the clock has its own minimum and maximum delay in `syn/grt_sched.sdc`, so hold is checked at every port.
-The full block (250,864 cells after `make synth-sched`) is far past one layout run, so the target lays out the scalar build at the small sizes of `GRT_SCHED_SMALL` (`FLOW_VARIANT=sched_small`), with four entries in each queue and two fill identifiers.
+The full block (236,610 cells after `make synth-sched`) is far past one layout run, so the target lays out the scalar build at the small sizes of `GRT_SCHED_SMALL` (`FLOW_VARIANT=sched_small`), with four entries in each queue and two fill identifiers.
 These two package parameters change only the depth of each queue, the entry index, the free count (`sched_status_free_qw`, 3 bits instead of 5) and the fill identifier of `load_sched_status_ls` and `mem_sched_fill_ls` (1 bit instead of 3).
 Every port and bus and every width of the wakeup-select loop and of the arrival path is kept: six dispatch slots, eight queues and issue ports, six writeback buses per domain with their 8-bit tags and 12-bit shadow masks, the three-stage delay line and the three-group skid buffer.
 The select of each queue chooses among four entries instead of 16, and each bus drives a quarter of the tag compares, so the select loop of the layout is shorter than at full size.
@@ -269,13 +269,13 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Pairing checks of `grt_rename` with `grt_sched` that pass | every one | 14 of 14: `pair.random`, `pair.random_full` (S2 waits for the scheduler's dispatch ready in 15,241 of 20,000 cycles) and the 12 integer and FP programs | `make test` (`pair.*`) |
 | Pairing checks of `grt_rename` with `grt_sched` in their vector builds that pass | every one | 19 of 19. The 17 programs of `CASES_INT`, `CASES_FP` and `CASES_VEC` pass. At a load average near 30, `crc`, `list` and `loops` took 135 s, 123 s and 148 s of processor time but exceeded the 600 s wall-clock limit, so the `pairv.*` checks have a limit of 1200 s (`PAIRV_TIMEOUT`). At a load average near 10 they passed in 73 s, 54 s and 85 s. `pairv.random` passes with 18,039 vector micro-ops sent, 1,833 vector-load notices, 74 walks and 1,666 scalar micro-ops that read a V2S result. `pairv.random_full` passes, with S2 waiting for the scheduler's dispatch ready in 15,233 of 20,000 cycles | `make test` (`pairv.*`) |
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
-| Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,717 in the hierarchical netlist, with 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
-| Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | Not met, `sta.sched` fails. select_loop −257.8 ps and queue_write −242.2 ps, both from a queue's free count or the skid buffer through the queue choice of `grt_sched_dispatch` into the queues. arrival 631.3 ps, delay_line 1,567.8 ps, broadcast 1,566.7 ps, ports 1,658.5 ps | `make synth-sched` (`sta.sched`) |
+| Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,598 in the hierarchical netlist, with 27,490 µm² in 236,610 cells. Before the queue-choice rework and the savings in the wakeup and load units the same flow gave 13,717 bits and 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
+| Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | 641.5 ps in select_loop, from a cancel mask register of `grt_sched_load` into a source register of a queue. queue_write 1,238.1 ps, arrival 792.5 ps, delay_line 1,747.9 ps, broadcast 1,624.7 ps, ports 1,658.5 ps. Before the queue-choice rework, select_loop had −194.7 ps and queue_write −179.1 ps | `make synth-sched` (`sta.sched`) |
 | Scheduler netlist from unknown values in Icarus: control outputs and free counts known from reset release | every bit, every cycle | known in both runs on the full-size netlist of the dispatch timing change (240,143 cells), in 263 s with a peak of 2.5 GB, and on the netlist of the small sizes | `make JOBS=2 gls-sched-reset` and `make JOBS=2 gls-sched` (`gls_sched.reset`) |
-| Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the netlist of the small sizes flattened onto the cells' Liberty functions, 5,879 cycles with 515 misses and 213 retries, in 6 s after a build of 34 min 7 s that peaked at 3.6 GB. Not run on the full-size netlist | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
+| Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the full-size netlist flattened onto the cells' Liberty functions, 4,326 cycles with 556 misses and 199 retries, in 10 s after a build of 34 min 48 s that peaked at 6.4 GB. The netlist is that of the queue-choice rework (240,143 cells), before the savings in the wakeup and load units. On the netlist of the small sizes it passes too, 5,879 cycles in 6 s after a build of 34 min 7 s | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
 | Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 52 on the netlist of the small sizes by the testbench's issue check (port 0 issues destination 434 where 435 is expected), after a build of 32 min 36 s that peaked at 3.6 GB. Not run on the full-size netlist | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
-| Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,240 s, and 38 min 14 s for the whole target with its timing check, on a machine with a load average of about 30 | `make synth-sched` (`synth.sched`) |
-| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 250,864 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 11,131 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
+| Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,221 s, and 39 min 27 s for the whole target with its timing check, with every module kept (`SYNTH_HIERARCHICAL=1`), on a machine shared with a CI run and a gate-level build (load average 10 to 25) | `make synth-sched` (`synth.sched`) |
+| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 11,131 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
 | Layout of the whole block at the small sizes (`GRT_SCHED_SMALL`) | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan. `pnr_sched.flow` fails, and `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.flow`, `pnr_sched.report`) |
 | Wall time and peak memory of the whole block's flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
 | Layout of `load` (`grt_sched_load`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 2,548 of 2,548 nets routed, no DRC violation. 2,699 cells, 309 µm², 48.6% | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
@@ -388,7 +388,6 @@ The release has the following limits, each described under known issues:
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler's top-level gate-level test only at the small sizes | `gls_sched.random_load` and its test bug have run only on the scheduler's netlist of the small sizes (`GRT_SCHED_SMALL`), because the full-size netlist of the dispatch timing change came too late for a Verilator build of about half an hour. Of the full-size netlist only `gls_sched.reset` has run, and passed. Both targets take the full-size netlist of `make synth-sched` without a change. |
-| Scheduler misses timing before placement | `sta.sched` of `make synth-sched` fails with negative setup slack at WC in the hierarchical netlist: −257.8 ps in the select_loop group and −242.2 ps in the queue_write group. The worst paths of both groups in `build/sta/grt_sched_sta.rpt` start at a queue's free count (`iq_dispatch_free_qw`) or the skid buffer and pass through the queue choice of `grt_sched_dispatch`, about 95 cells deep, into a queue's free count. The select_loop group counts every path from a queue register back into a queue, so it holds these queue-choice paths as well as the select loop itself. The other four stages have at least 631 ps. |
 | Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, only `load` has a layout so far. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, and the run of `wake` had not finished. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. A load's miss status comes in cycle 9, its cancel mask in cycle 10 and the replay select in cycle 11, so `wb` reaches the miss but not the cancel or the replay, `track` and `wakeup` reach none of them, and only `progress` reaches all three. Two properties are proved unbounded by k-induction in `make formal-deep`: the age-matrix order and the oldest-request grant (`formal_sched.age_induction`, also in `make formal-sched`), and `wb` (`formal_sched.wb_induction`, 989 s, with three strengthening invariants). `track`, `wakeup` and `progress` stay bounded after two attempts each with strengthening invariants: the induction step of `track` failed once on a class table that the solver could choose freely and then had no result within 40 minutes, that of `wakeup` failed once on `l_producer_owner` and then had no result within 50 minutes, and that of `progress` had no result after 51 minutes and then failed on `l_producer_owner`. The wakeup and progress invariants lack one that ties every held vector bit to a load whose status is still to come. Of the deeper bounded runs, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. The unfinished runs are listed in `KNOWN_ISSUES`. Every strengthening invariant also runs in `sched_formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | Full coverage run not measured with the scheduler's vector build | The scheduler's two coverage builds were measured from their own checks, each run with `COVERAGE=1`, and then merged with `make coverage-report.sched` and `make coverage-report.sched_vector`. A full `make JOBS=3 coverage` from no data was stopped after 78 minutes, at a load average of about 30, while it was still building the 16 testbenches. The rename block's checks were therefore not rerun with this change, `make coverage` itself has not passed in one run with both scheduler builds, and the wall time of the whole run is not known. The rename block's figures above are from earlier runs. |
