@@ -283,7 +283,9 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Layout of `load`: wall time and peak memory of the flow | none | 1,832 s from the start of the make to the end of the flow (1,729 s in the flow's steps, 1,168 s of them in detailed routing), and 1.57 GB in detailed routing, on a machine with a load average of about 27. The make around the flow was stopped during detailed routing when the machine fell to 3.0 GB available, but the flow went on to the end in its own process group, so `pnr_sched_load.flow` has no result and `pnr_sched_load.report` was run on its own with `make pnr-check PNR_BUILD=sched_unit PNR_UNIT=load`. A second run, started by mistake while `wake` was running, cleaned the unit's flow folders and was stopped in detailed routing, so the layout files and the check's result are gone and only the report log of the first run, `build/logs/pnr_sched_load.report.log`, is left | `make pnr-sched PNR_UNIT=load` |
 | Layout of `iq_alu` (`grt_iq` for port I0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 18,376 cells and 2,129 µm² after synthesis. Both runs were stopped, one in the floorplan and one in synthesis, when the machine stayed under 3 GB available, so `pnr_sched_iq_alu.flow` and `pnr_sched_iq_alu.report` have no result | `make pnr-sched PNR_UNIT=iq_alu` |
 | Layout of `iq_mem` (`grt_iq` for port M0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 21,837 cells and 2,537 µm² after synthesis. The run was stopped in global placement when the machine stayed under 3 GB available, and the second run allowed was not made for lack of time, so `pnr_sched_iq_mem.flow` and `pnr_sched_iq_mem.report` have no result | `make pnr-sched PNR_UNIT=iq_mem` |
-| Layout of `wake` (`grt_sched_wake`) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no finished layout. 11,131 cells and 1,338 µm² after synthesis. The run had reached detailed routing when these figures were written, so `pnr_sched_wake.flow` and `pnr_sched_wake.report` have no result | `make pnr-sched PNR_UNIT=wake` |
+| Layout of `wake` (`grt_sched_wake`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 12,886 of 12,886 nets routed, no DRC violation. 13,196 cells, 1,474 µm², 49.9%. The layout is of the wakeup unit before the savings of [doc/area.rst](doc/area.rst) were made in it | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
+| Layout of `wake`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 352.2 ps at WC and 732.3 ps at BC. Hold 32.5 ps at WC and 12.1 ps at BC, the latter from the select input `iq_wake_select_sl` into the load-stage valid register `load_valid_q` | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
+| Layout of `wake`: wall time of the flow | none | 4,440 s in the flow's steps, on a machine with a load average of 10 to 30 | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.flow`) |
 | Top-level checks of the vector build | every one | 32 of 32 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all of at least 30, at most two waived with a reason | 33 of 35 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
 | Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit, in each build | scalar 99.0% (203/205), every unit at least 98.5% (`grt_sched` has no point of its own); vector 100% (210/210) | `make coverage-report.sched`, `make coverage-report.sched_vector` (`coverage.sched`, `coverage.sched_vector`) |
@@ -388,7 +390,7 @@ The release has the following limits, each described under known issues:
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler's top-level gate-level test only at the small sizes | `gls_sched.random_load` and its test bug have run only on the scheduler's netlist of the small sizes (`GRT_SCHED_SMALL`), because the full-size netlist of the dispatch timing change came too late for a Verilator build of about half an hour. Of the full-size netlist only `gls_sched.reset` has run, and passed. Both targets take the full-size netlist of `make synth-sched` without a change. |
-| Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, only `load` has a layout so far. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, and the run of `wake` had not finished. |
+| Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, `load` and `wake` are laid out with no DRC violation and no negative slack at either corner. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, so the queues have no layout. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. A load's miss status comes in cycle 9, its cancel mask in cycle 10 and the replay select in cycle 11, so `wb` reaches the miss but not the cancel or the replay, `track` and `wakeup` reach none of them, and only `progress` reaches all three. Two properties are proved unbounded by k-induction in `make formal-deep`: the age-matrix order and the oldest-request grant (`formal_sched.age_induction`, also in `make formal-sched`), and `wb` (`formal_sched.wb_induction`, 989 s, with three strengthening invariants). `track`, `wakeup` and `progress` stay bounded after two attempts each with strengthening invariants: the induction step of `track` failed once on a class table that the solver could choose freely and then had no result within 40 minutes, that of `wakeup` failed once on `l_producer_owner` and then had no result within 50 minutes, and that of `progress` had no result after 51 minutes and then failed on `l_producer_owner`. The wakeup and progress invariants lack one that ties every held vector bit to a load whose status is still to come. Of the deeper bounded runs, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. The unfinished runs are listed in `KNOWN_ISSUES`. Every strengthening invariant also runs in `sched_formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | Full coverage run not measured with the scheduler's vector build | The scheduler's two coverage builds were measured from their own checks, each run with `COVERAGE=1`, and then merged with `make coverage-report.sched` and `make coverage-report.sched_vector`. A full `make JOBS=3 coverage` from no data was stopped after 78 minutes, at a load average of about 30, while it was still building the 16 testbenches. The rename block's checks were therefore not rerun with this change, `make coverage` itself has not passed in one run with both scheduler builds, and the wall time of the whole run is not known. The rename block's figures above are from earlier runs. |
 | Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
