@@ -711,8 +711,8 @@ The ``wb_induction`` bug has not been run yet.
      - 72 s
    * - ``age``, ``age_induction``
      - ``rtl/sched/grt_iq_age.sv``
-     - a pair's age bit is written only when its lower-numbered entry is written
-     - ``a_age_order`` in cycle 6, and in the induction step of ``age_induction``
+     - a pair's age bit is written only when its row entry is free, not when its column entry is
+     - ``a_age_order`` in the induction step of ``age_induction`` (the bounded ``age`` proof of ``make formal-deep`` was not run with this bug)
      - 68 s and 52 s
    * - ``wb``
      - ``rtl/sched/grt_sched_wake.sv``

@@ -41,9 +41,8 @@ case ${base%_deep} in
     catch='[al]_track_' ;;
   age)
     file=rtl/sched/grt_iq_age.sv
-    old='iq_age_write_first_qw[row] || iq_age_write_second_qw[row] ||
-            iq_age_write_first_qw[col] || iq_age_write_second_qw[col];'
-    new='iq_age_write_first_qw[row] || iq_age_write_second_qw[row];'
+    old='assign pair_enable = iq_age_free_qw[row] || iq_age_free_qw[col];'
+    new='assign pair_enable = iq_age_free_qw[row];'
     catch='a_age_' ;;
   wb)
     file=rtl/sched/grt_sched_wake.sv
