@@ -713,7 +713,7 @@ The ``wb_induction`` bug has not been run yet.
      - ``rtl/sched/grt_iq_age.sv``
      - a pair's age bit is written only when its row entry is free, not when its column entry is
      - ``a_age_order`` in the induction step of ``age_induction`` (the bounded ``age`` proof of ``make formal-deep`` was not run with this bug)
-     - 68 s and 52 s
+     - 130 s for ``age_induction`` (``make formal-sched-bug.age_induction``)
    * - ``wb``
      - ``rtl/sched/grt_sched_wake.sv``
      - the writeback reservations are not shifted into the next cycle
