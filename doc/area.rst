@@ -334,13 +334,10 @@ The second and third changes both act on the checkpoint storage, so their saving
 Issue scheduler
 ---------------
 
-The scalar build of the issue scheduler synthesizes to 27,885 µm² of ASAP7 cells at the slow corner, in 240,143 cells with 13,732 flip-flop bits.
-That is the hierarchical netlist of ``make synth-sched``, read by ``make area-sched`` (``area.sched``), and the scheduler is 21% larger than the rename block.
+The scalar build of the issue scheduler synthesizes to 27,490 µm² of ASAP7 cells at the slow corner, in 236,610 cells with 13,598 flip-flop bits.
+That is the hierarchical netlist of ``make synth-sched``, read by ``make area-sched`` (``area.sched``), and the scheduler is 19% larger than the rename block.
 The eight issue queues take two thirds of it and the dispatch unit a quarter, most of which is the skid buffer and its wakeup compares.
-The source fields of the queue entries and their wakeup compares together take 45% of the block.
-
-The netlist was synthesized from a revision whose dispatch unit and queues carry timing changes that this branch does not have.
-Its wakeup and load units are those from before the savings below, which ``make area-unit`` measured on each unit alone.
+The source fields of the queue entries and their wakeup compares together take 46% of the block.
 
 Measuring the scheduler's area
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -355,7 +352,7 @@ Run
 ``make area-sched`` reads the netlist of ``make synth-sched`` (``build/orfs/results/asap7/grt_sched/sched/1_2_yosys.v``) without a synthesis of its own, and you can name another netlist with ``SCHED_AREA_NETLIST``.
 The check ``area.sched`` writes ``build/area/sched.txt``.
 It fails when the netlist is missing, when it is older than any file under ``rtl/``, or when the structure rows do not sum to the block's area.
-On the netlist above it took 543 s.
+On the netlist above it took 178 s.
 
 The report sorts every cell of each module into one structure by the rules in ``scripts/grt_area.py``.
 A register goes to the structure of its name, and a combinational cell goes to the first structure, in the order of the rules, whose registers or output ports it feeds.
@@ -391,39 +388,39 @@ Each queue contains its age matrix (``grt_iq_age``, 69.4 µm² and 120 bits).
      - Flip-flop bits
    * - ALU queues I0 to I3 (``grt_iq``, two sources)
      - 8,371
-     - 30.0%
+     - 30.5%
      - 71,793
      - 4,877
    * - Dispatch and skid buffer (``grt_sched_dispatch``)
      - 7,338
-     - 26.3%
+     - 26.7%
      - 64,838
      - 1,796
    * - FP queues F0 and F1 (``grt_iq``, three sources)
-     - 5,592
-     - 20.1%
-     - 47,760
+     - 5,607
+     - 20.4%
+     - 47,990
      - 3,174
    * - Memory queues M0 and M1 (``grt_iq``, two sources and load state)
      - 4,950
-     - 17.8%
+     - 18.0%
      - 42,287
      - 2,626
    * - Wakeup timing and delay line (``grt_sched_wake``)
-     - 1,350
-     - 4.8%
-     - 11,219
-     - 1,033
+     - 950
+     - 3.5%
+     - 7,601
+     - 937
    * - Load shadow (``grt_sched_load``)
-     - 284
+     - 275
      - 1.0%
-     - 2,246
-     - 226
+     - 2,101
+     - 188
    * - Block
-     - 27,885
+     - 27,490
      - 100%
-     - 240,143
-     - 13,732
+     - 236,610
+     - 13,598
 
 Scheduler area by structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -441,33 +438,33 @@ The load shadow and fill records are those of the load unit and the memory queue
      - Flip-flop bits
    * - Queue entries, sources (tag, ready bit and 12-bit speculation vector per source)
      - queues
-     - 8,563
-     - 30.7%
+     - 8,559
+     - 31.1%
      - 6,336
    * - Wakeup compares of the queue entries
      - queues
-     - 4,136
-     - 14.8%
+     - 4,155
+     - 15.1%
      - 0
    * - Skid buffer, three groups of six micro-ops
      - dispatch
      - 3,736
-     - 13.4%
+     - 13.6%
      - 1,786
    * - Select and issue register
      - queues
-     - 2,990
-     - 10.7%
+     - 2,998
+     - 10.9%
      - 429
    * - Queue entries, index, class, destination and domain bit
      - queues
-     - 1,660
+     - 1,661
      - 6.0%
      - 2,496
    * - Wakeup compares of the arrival check (bus and three delay-line stages)
      - dispatch
      - 1,479
-     - 5.3%
+     - 5.4%
      - 0
    * - Wakeup compares of the skid buffer
      - dispatch
@@ -476,14 +473,9 @@ The load shadow and fill records are those of the load unit and the memory queue
      - 0
    * - Entry valid and issued bits, allocation and free count
      - queues
-     - 837
+     - 827
      - 3.0%
      - 296
-   * - Delay line
-     - wake
-     - 829
-     - 3.0%
-     - 606
    * - Queue choice and queue writes
      - dispatch
      - 657
@@ -494,30 +486,35 @@ The load shadow and fill records are those of the load unit and the memory queue
      - 555
      - 2.0%
      - 960
+   * - Delay line
+     - wake
+     - 537
+     - 2.0%
+     - 510
    * - Load shadow and fill records
      - load, memory queues
-     - 456
+     - 447
      - 1.6%
-     - 386
+     - 348
    * - Latency pipelines, load pipelines and broadcast buses
      - wake
-     - 429
-     - 1.5%
+     - 328
+     - 1.2%
      - 372
    * - Reservation vectors and divider records
      - wake
-     - 92
+     - 86
      - 0.3%
      - 55
 
-The wakeup compares of all three kinds take 7,080 µm² (25.4%).
+The wakeup compares of all three kinds take 7,099 µm² (25.8%).
 A held source compares its tag with all twelve broadcast buses, and the arrival check compares each presented source with 48 (the buses and three delay-line stages).
 
 Scheduler savings
 ~~~~~~~~~~~~~~~~~
 
 Each change below was synthesized with ``make area-unit`` on the unit it changes, before and after, and the table gives the difference.
-The wakeup and load units start from the same RTL as in the netlist above, and each row of a unit starts from the row before it.
+The wakeup and load units start from their RTL before the savings, and each row of a unit starts from the row before it. The netlist above contains the made savings.
 The queue figures are for the memory queue M0 (``UNIT_PARAMS="Port=grt_sched_pkg::GRT_PORT_M0"``, 2,525.1 µm² and 1,313 bits before), and for the FP queue F0 (2,797.5 µm² and 1,578 bits before) where it is named.
 
 .. list-table::
@@ -558,17 +555,17 @@ The queue figures are for the memory queue M0 (``UNIT_PARAMS="Port=grt_sched_pkg
      - ``grt_iq`` M0, 2,525.1 to 2,282.1, and F0, 2,797.5 to 2,518.9
      - 243.0 (M0), 278.6 (F0)
      - 256 (M0), 384 (F0)
-     - Candidate, not made, because the queues are outside this change. Every queue must then receive the slot counters of both load ports, and the RTL that was measured has not been simulated. Over the eight queues the saving would be about 2,020 µm² and 2,304 bits, taking the ALU queues as M0, which is an estimate and was not measured.
+     - Candidate, not made in this release. Every queue must then receive the slot counters of both load ports, and the RTL that was measured has not been simulated. Over the eight queues the saving would be about 2,020 µm² and 2,304 bits, taking the ALU queues as M0, which is an estimate and was not measured.
    * - The queue source registers load every cycle instead of on write or valid.
      - ``grt_iq`` M0, 2,525.1 to 2,428.2
      - 96.9
      - 0
-     - Candidate, not made, because the queues are outside this change. The snoop of a free entry then writes its own register, which nothing reads.
+     - Candidate, not made in this release. The snoop of a free entry then writes its own register, which nothing reads.
    * - The queue issue register loads every cycle instead of on a select.
      - ``grt_iq`` M0, 2,525.1 to 2,509.6
      - 15.5
      - 0
-     - Candidate, not made, because the queues are outside this change. The issue output then shows the payload of the last cycle while its valid bit is low.
+     - Candidate, not made in this release. The issue output then shows the payload of the last cycle while its valid bit is low.
 
 The made changes save 356.8 µm² (27%) of the wakeup unit with 96 bits and 25.6 µm² (9%) of the load unit with 38 bits, 382.4 µm² and 134 bits in all.
 They keep every rule of the scheduler specification.
