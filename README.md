@@ -288,10 +288,10 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Layout of `wake`: wall time of the flow | none | 4,440 s in the flow's steps, on a machine with a load average of 10 to 30 | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.flow`) |
 | Top-level checks of the vector build | every one | 32 of 32 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all of at least 30, at most two waived with a reason | 33 of 35 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
-| Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit, in each build | scalar 99.0% (203/205), every unit at least 98.5% (`grt_sched` has no point of its own); vector 100% (210/210) | `make coverage-report.sched`, `make coverage-report.sched_vector` (`coverage.sched`, `coverage.sched_vector`) |
-| Branch points of the scheduler's RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 99.3% (133/134), every unit at least 98.0%; vector 99.3% (151/152), every unit at least 98.0% | `make coverage-report.sched`, `make coverage-report.sched_vector` (`coverage.sched`, `coverage.sched_vector`) |
-| Cover points of the scheduler's test plan hit | every one, at the top level, in each build | scalar 24 of 24; vector 34 of 34, the scalar points with `c_vec_full`, `c_vmem_full` and eight vector points (V2S against int WB0 and against FP WB0, a vector-load notice, all four vector-load records held, a squashed vector-load record, an indexed store, a squash of a held vector micro-op, a cancel that meets a vector micro-op) | `make coverage-report.sched`, `make coverage-report.sched_vector` (`coverage.sched`, `coverage.sched_vector`) |
-| Wall time of the scheduler's coverage checks | none | 41 min 46 s for the 91 checks of both builds, seed 1, with the builds of their nine testbenches, at a load average of 22 to 31 | `make JOBS=3 COVERAGE=1 test-<check>` for each check of both builds |
+| Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit, in each build | scalar 97.0% (195/201), vector 98.1% (202/206). The lowest unit in both builds is `grt_sched_dispatch` at 90.5% (38/42), every other unit at least 98.4% | `make coverage` (`coverage.sched`, `coverage.sched_vector`) |
+| Branch points of the scheduler's RTL covered, same tests | at least 90% in total and per unit, in each build | scalar 97.5% (117/120), vector 97.8% (135/138). The lowest unit in both builds is `grt_sched_dispatch` at 92.3% (24/26), every other unit at least 97.1% | `make coverage` (`coverage.sched`, `coverage.sched_vector`) |
+| Cover points of the scheduler's test plan hit | every one, at the top level, in each build | scalar 24 of 24; vector 34 of 34, the scalar points with `c_vec_full`, `c_vmem_full` and eight vector points (V2S against int WB0 and against FP WB0, a vector-load notice, all four vector-load records held, a squashed vector-load record, an indexed store, a squash of a held vector micro-op, a cancel that meets a vector micro-op) | `make coverage` (`coverage.sched`, `coverage.sched_vector`) |
+| Wall time of the coverage stage | none | 21 s for the merge and the checks of all four builds, on the data that the test stage of `make ci` wrote | `make ci` (`coverage`) |
 
 Both measurement tests count every idle issue slot (one port in one select cycle) by its cause in the testbench's model.
 In `sched.perf_wide` all 4,112 idle slots of 16,160 found no waiting entry in their queue, and dispatch ready was low in 11 cycles of the run. In `sched.perf_issue` 3,512 of the 5,429 idle slots had no entry, 1,468 had entries whose sources were not ready, and 449 were held by a reserved writeback slot (int WB2 on I2, int WB3 on I3 and FP WB1 on F1), with no slot lost to a cancel or a busy divider.
@@ -392,7 +392,6 @@ The release has the following limits, each described under known issues:
 | Scheduler's top-level gate-level test only at the small sizes | `gls_sched.random_load` and its test bug have run only on the scheduler's netlist of the small sizes (`GRT_SCHED_SMALL`), because the full-size netlist of the dispatch timing change came too late for a Verilator build of about half an hour. Of the full-size netlist only `gls_sched.reset` has run, and passed. Both targets take the full-size netlist of `make synth-sched` without a change. |
 | Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, `load` and `wake` are laid out with no DRC violation and no negative slack at either corner. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, so the queues have no layout. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. A load's miss status comes in cycle 9, its cancel mask in cycle 10 and the replay select in cycle 11, so `wb` reaches the miss but not the cancel or the replay, `track` and `wakeup` reach none of them, and only `progress` reaches all three. Two properties are proved unbounded by k-induction in `make formal-deep`: the age-matrix order and the oldest-request grant (`formal_sched.age_induction`, also in `make formal-sched`), and `wb` (`formal_sched.wb_induction`, 989 s, with three strengthening invariants). `track`, `wakeup` and `progress` stay bounded after two attempts each with strengthening invariants: the induction step of `track` failed once on a class table that the solver could choose freely and then had no result within 40 minutes, that of `wakeup` failed once on `l_producer_owner` and then had no result within 50 minutes, and that of `progress` had no result after 51 minutes and then failed on `l_producer_owner`. The wakeup and progress invariants lack one that ties every held vector bit to a load whose status is still to come. Of the deeper bounded runs, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. The unfinished runs are listed in `KNOWN_ISSUES`. Every strengthening invariant also runs in `sched_formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
-| Full coverage run not measured with the scheduler's vector build | The scheduler's two coverage builds were measured from their own checks, each run with `COVERAGE=1`, and then merged with `make coverage-report.sched` and `make coverage-report.sched_vector`. A full `make JOBS=3 coverage` from no data was stopped after 78 minutes, at a load average of about 30, while it was still building the 16 testbenches. The rename block's checks were therefore not rerun with this change, `make coverage` itself has not passed in one run with both scheduler builds, and the wall time of the whole run is not known. The rename block's figures above are from earlier runs. |
 | Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
 | Scheduler replay models written alongside the RTL | The Murphi models of `make model` were written from the architecture at the same time as the RTL, not before it, and cover one load port with one ALU port. What they leave out is listed in [doc/scheduler_model.rst](doc/scheduler_model.rst). |
