@@ -374,6 +374,22 @@ The release has the following limits, each described under known issues:
 - The top-level test of the netlist runs on the Liberty functions of the cells, not on their Verilog models.
 - The area reductions measured in [doc/area.rst](doc/area.rst) are not made.
 
+## Scheduler release 1.0
+
+Release 1.0 of `grt_sched` is its first complete release.
+Every feature in its features table is built in the scalar and the vector build and tested at the top level of each, alone and paired with the rename block, including replay of the project's RISC-V programs against Spike with every retired value compared.
+No data corruption or hang is known. The last full run of `make ci` failed three scheduler checks, the build and run of `sched_formal_sim.random` and `formal_sched.age_induction.test_bug`, because the formal harness and the test bug still named registers and lines that the final RTL had changed. Both were fixed after that run and pass when run alone (`make test-sched_formal_sim.random`, `make formal-sched-bug.age_induction`).
+The scalar build was synthesized at full size with 13,598 flip-flop bits, within its budget of 14,400, and meets 320 MHz at WC before placement with 641.5 ps of setup slack (`make synth-sched`, `synth.sched` and `sta.sched`).
+Its netlist leaves reset with every control output known when started from unknown values (`gls_sched.reset`).
+
+The release has the following limits, each described under known issues:
+
+- The vector build has no synthesis figures. __VECTOR__
+- Only the load and wakeup units are laid out, each with no DRC violation and no negative slack at either corner. The whole block is past the layout limit of 40,000 cells even at its small sizes, because dispatch alone has 66,784 cells there, and the layouts of the queues were stopped for lack of memory on the shared machine. The dispatch unit, the queues and the paths between units are timed only before placement.
+- The top-level test of the netlist (`gls_sched.random_load`) and its deliberate test bug ran on the netlist of the small sizes. __GLS__
+- Of the five formal properties, the age-matrix order and `wb` are proved unbounded. `track`, `wakeup` and `progress` stay bounded (6, 8 and 12 cycles) after two induction attempts each.
+- The queue savings measured in [doc/area.rst](doc/area.rst) (two bits per load port in each stored vector, and source registers without an enable) are not made.
+
 ## Known issues
 
 | Issue | Reason |
