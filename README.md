@@ -273,7 +273,7 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | 641.5 ps in select_loop, from a cancel mask register of `grt_sched_load` into a source register of a queue. queue_write 1,238.1 ps, arrival 792.5 ps, delay_line 1,747.9 ps, broadcast 1,624.7 ps, ports 1,658.5 ps. Before the queue-choice rework, select_loop had −194.7 ps and queue_write −179.1 ps | `make synth-sched` (`sta.sched`) |
 | Scheduler netlist from unknown values in Icarus: control outputs and free counts known from reset release | every bit, every cycle | known in both runs on the full-size netlist of the dispatch timing change (240,143 cells), in 263 s with a peak of 2.5 GB, and on the netlist of the small sizes | `make JOBS=2 gls-sched-reset` and `make JOBS=2 gls-sched` (`gls_sched.reset`) |
 | Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the full-size netlist flattened onto the cells' Liberty functions, 4,326 cycles with 556 misses and 199 retries, in 10 s after a build of 34 min 48 s that peaked at 6.4 GB. The netlist is that of the queue-choice rework (240,143 cells), before the savings in the wakeup and load units. On the netlist of the small sizes it passes too, 5,879 cycles in 6 s after a build of 34 min 7 s | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
-| Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 52 on the netlist of the small sizes by the testbench's issue check (port 0 issues destination 434 where 435 is expected), after a build of 32 min 36 s that peaked at 3.6 GB. Not run on the full-size netlist | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
+| Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 39 on the full-size netlist by the testbench's issue check (port 0 issues destination 0x44e where 0x44f is expected), after a build of 45 min that peaked at 6.4 GB, on the netlist of the queue-choice rework. On the netlist of the small sizes it was caught in cycle 52 | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,221 s, and 39 min 27 s for the whole target with its timing check, with every module kept (`SYNTH_HIERARCHICAL=1`), on a machine shared with a CI run and a gate-level build (load average 10 to 25) | `make synth-sched` (`synth.sched`) |
 | Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 11,131 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
 | Layout of the whole block at the small sizes (`GRT_SCHED_SMALL`) | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan. `pnr_sched.flow` fails, and `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.flow`, `pnr_sched.report`) |
@@ -386,7 +386,7 @@ The release has the following limits, each described under known issues:
 
 - The vector build has no synthesis figures. __VECTOR__
 - Only the load and wakeup units are laid out, each with no DRC violation and no negative slack at either corner. The whole block is past the layout limit of 40,000 cells even at its small sizes, because dispatch alone has 66,784 cells there, and the layouts of the queues were stopped for lack of memory on the shared machine. The dispatch unit, the queues and the paths between units are timed only before placement.
-- The top-level test of the netlist (`gls_sched.random_load`) and its deliberate test bug ran on the netlist of the small sizes. __GLS__
+- The gate-level runs used the netlist of the queue-choice rework, before the savings in the wakeup and load units, and the top-level test runs on the Liberty functions of the cells.
 - Of the five formal properties, the age-matrix order and `wb` are proved unbounded. `track`, `wakeup` and `progress` stay bounded (6, 8 and 12 cycles) after two induction attempts each.
 - The queue savings measured in [doc/area.rst](doc/area.rst) (two bits per load port in each stored vector, and source registers without an enable) are not made.
 
@@ -405,7 +405,6 @@ The release has the following limits, each described under known issues:
 | Scheduler vector build untimed | The vector build of `grt_sched` adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops. This is an argument from the structure: `make synth-sched` synthesizes only the scalar build, so no slack of the vector build's arrival path or wakeup-select loop has been measured. Its V2S reservations and vector-load records are checked by the wakeup unit test `wakev.vector`, the bound checkers and the top-level testbench in the vector build (`schedv.*`, `schedv_replay.*`). |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
-| Scheduler's top-level gate-level test only at the small sizes | `gls_sched.random_load` and its test bug have run only on the scheduler's netlist of the small sizes (`GRT_SCHED_SMALL`), because the full-size netlist of the dispatch timing change came too late for a Verilator build of about half an hour. Of the full-size netlist only `gls_sched.reset` has run, and passed. Both targets take the full-size netlist of `make synth-sched` without a change. |
 | Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, `load` and `wake` are laid out with no DRC violation and no negative slack at either corner. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, so the queues have no layout. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. A load's miss status comes in cycle 9, its cancel mask in cycle 10 and the replay select in cycle 11, so `wb` reaches the miss but not the cancel or the replay, `track` and `wakeup` reach none of them, and only `progress` reaches all three. Two properties are proved unbounded by k-induction in `make formal-deep`: the age-matrix order and the oldest-request grant (`formal_sched.age_induction`, also in `make formal-sched`), and `wb` (`formal_sched.wb_induction`, 989 s, with three strengthening invariants). `track`, `wakeup` and `progress` stay bounded after two attempts each with strengthening invariants: the induction step of `track` failed once on a class table that the solver could choose freely and then had no result within 40 minutes, that of `wakeup` failed once on `l_producer_owner` and then had no result within 50 minutes, and that of `progress` had no result after 51 minutes and then failed on `l_producer_owner`. The wakeup and progress invariants lack one that ties every held vector bit to a load whose status is still to come. Of the deeper bounded runs, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. The unfinished runs are listed in `KNOWN_ISSUES`. Every strengthening invariant also runs in `sched_formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
