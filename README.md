@@ -328,10 +328,9 @@ The modules that synthesis kept stay modules in the flattened netlist, each with
 `dv/gls/grt_gls_bug.py` copies the netlist to `build/gls_sched/bug/grt_sched_bug.v` and ties to 0 the D pin of the flop `iq_exec_issue_is[45]` of queue ALU0, which holds bit 0 of the destination tag on issue port 0.
 The check `gls_sched.random_load.test_bug` passes only when `random_load` fails on the copy with an `ERROR` line from a check of the testbench or its watchdog, and a build error or a time-out fails it.
 
-The full-size netlist of `make synth-sched` after the dispatch timing change (240,143 cells) has passed `gls_sched.reset` only, because it arrived too late for the two Verilator builds.
-The other figures below were measured on the netlist of the small sizes (`GRT_SCHED_SMALL`, four entries per queue, 132,700 cells and 15,331 µm²), which the scheduler's layout flow synthesizes from the RTL before that change.
+The full-size figures below were measured on the netlist of `make synth-sched` after the queue-choice rework (240,143 cells), before the savings in the wakeup and load units, and the small-size figures on the netlist of the small sizes (`GRT_SCHED_SMALL`, four entries per queue, 132,700 cells and 15,331 µm²), which the scheduler's layout flow synthesizes from the RTL before that rework.
 Each netlist was named by `SCHED_NETLIST`, the small one with `GLS_SCHED_DEFINES=+define+GRT_SCHED_SMALL`.
-Every run used `JOBS=2` on 8 cores shared with other jobs at a load average of about 30.
+Every run used `JOBS=2` on 8 cores shared with other jobs at a load average of 10 to 30.
 
 | Step | Netlist | Wall time | Peak memory | Make target |
 |---|---|---|---|---|
@@ -341,6 +340,9 @@ Every run used `JOBS=2` on 8 cores shared with other jobs at a load average of a
 | `gls_sched.random_load`, 5,879 cycles | small sizes | 6 s | 19 MB allocated, as Verilator reports it | `make JOBS=2 gls-sched` |
 | Build of the copy with the test bug | small sizes | 32 min 36 s | 3.6 GB | `make JOBS=2 gls-sched-bug` |
 | `gls_sched.random_load.test_bug`, stopped in cycle 52 | small sizes | under 1 s | not measured | `make JOBS=2 gls-sched-bug` |
+| Build of the top-level test: flattening, Verilator and C++ compile in turn | full size | 34 min 48 s, and 37 min 55 s with the reset check | 6.4 GB | `make JOBS=2 gls-sched` |
+| `gls_sched.random_load`, 4,326 cycles with 556 misses and 199 retries | full size | 10 s | 25 MB allocated, as Verilator reports it | `make JOBS=2 gls-sched` |
+| Build of the copy with the test bug and its run, stopped in cycle 39 | full size | 45 min 13 s | 6.4 GB | `make JOBS=2 gls-sched-bug` |
 
 ## Area revision
 
