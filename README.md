@@ -168,7 +168,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 5, 6 and 6 cycles in the narrow formal configuration (`GRT_NARROW`, 5-entry window), which reaches one restore and no walk. A walk after its full window ends in cycle 12 at the earliest (`formal.walk_reach`, `formal.walk_late`). Not met: of the seven k-induction groups of the unbounded proof (`make formal-deep`), `pipeline`, `checkpoints` and `stage2` pass, `maps`, `free_list` and `invariants` did not finish within 45 minutes, and `sharers` has no result | `make formal`, `make formal-deep` |
 | Deliberate test bugs caught | all, at most two waived with a reason | 33 of 34 killed, 1 waived as equivalent | `make mutants` (`mutants.tsv`) |
-| Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 40.1 minutes (2,408 s), 395 passed, 6 failed, on a machine partly shared with other builds. Not met. The six failures were scheduler mutant rows: three that do not build have left the table, one now names the memory-queue test that exercises its line, and two are waived. The new and changed rows were run again alone and are killed. The stages have since been rearranged (lint and elaboration beside the tests, the proofs of both blocks in one pool on every core, one mutant reference and pool for both tables), and the whole run has not been timed again, so this target is unconfirmed | `bash .ci/run` (`make ci`) |
+| Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 70.8 minutes (4,248 s), 592 passed, 2 failed. Not met. The stages took: test 2,398 s, coverage 21 s, formal 314 s and mutants 1,511 s in turn, with lint (115 s) and elaboration (247 s) beside the tests. The machine was shared with two full-size syntheses of the scheduler, a gate-level build and a unit layout (load average 10 to 25), and one generated C++ file of the vector pairing build alone takes about 21 minutes of processor time. The two failures were `sched_formal_sim.random`, whose harness still named a register that the load unit no longer has, and `formal_sched.age_induction.test_bug`, whose bug text named the earlier age matrix. Both were fixed after the run and pass alone | `bash .ci/run` (`make ci`) |
 | Layout at the small sizes: nets routed, router DRC violations | every net, none | 61,714 of 61,714, 0 (release 1.0: 52,695 of 52,695, 0) | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 8.1 ps, from `rob_rename_flush_rt` through the decode handshake to `rename_decode_ready_s1`, and 527.4 ps, no negative slack (release 1.0: 11.9 ps and 564.8 ps) | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 76.1 ps and 33.4 ps (release 1.0: 85.7 ps and 38.7 ps) | `make pnr` (`pnr.report`) |
