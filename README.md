@@ -386,7 +386,7 @@ Its netlist leaves reset with every control output known when started from unkno
 
 The release has the following limits, each described under known issues:
 
-- The vector build has no synthesis figures. __VECTOR__
+- The vector build has no synthesis figures, because its synthesis ran into the 3,600 s limit twice on the shared machine.
 - Only the load and wakeup units are laid out, each with no DRC violation and no negative slack at either corner. The whole block is past the layout limit of 40,000 cells even at its small sizes, because dispatch alone has 66,784 cells there, and the layouts of the queues were stopped for lack of memory on the shared machine. The dispatch unit, the queues and the paths between units are timed only before placement.
 - The gate-level runs used the netlist of the queue-choice rework, before the savings in the wakeup and load units, and the top-level test runs on the Liberty functions of the cells.
 - Of the five formal properties, the age-matrix order and `wb` are proved unbounded. `track`, `wakeup` and `progress` stay bounded (6, 8 and 12 cycles) after two induction attempts each.
@@ -404,7 +404,7 @@ The release has the following limits, each described under known issues:
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake of the vector build has 460.8 ps of setup slack before placement, against 584.4 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
-| Scheduler vector build untimed | The vector build of `grt_sched` adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops. This is an argument from the structure: `make synth-sched` synthesizes only the scalar build, so no slack of the vector build's arrival path or wakeup-select loop has been measured. Its V2S reservations and vector-load records are checked by the wakeup unit test `wakev.vector`, the bound checkers and the top-level testbench in the vector build (`schedv.*`, `schedv_replay.*`). |
+| Scheduler vector build untimed | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` ran into the 3,600 s limit of `synth.sched_vector` twice, both times while ABC was mapping the dispatch unit, first on the RTL of the queue-choice rework at a load average of about 25 and then on the final RTL, which shared the machine with the CI run for its first 40 minutes. So no flip-flop count, area or slack of the vector build has been measured, and `synth.sched_vector` and `sta.sched_vector` fail. The vector build adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops, but that is an argument from the structure. Its V2S reservations and vector-load records are checked by `wakev.vector`, the bound checkers, the top-level testbench in the vector build (`schedv.*`, `schedv_replay.*`) and the vector pairing (`pairv.*`). |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, `load` and `wake` are laid out with no DRC violation and no negative slack at either corner. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, so the queues have no layout. |
