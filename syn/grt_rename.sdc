@@ -39,7 +39,8 @@ set_output_delay -clock clk_i -min $logic_out_min [get_ports {rename_dispatch_ad
 set_output_delay -clock clk_i -max $logic_out_max [get_ports {rename_dispatch_valid_s3 rename_dispatch_uop_s3*}]
 set_output_delay -clock clk_i -min $logic_out_min [get_ports {rename_dispatch_valid_s3 rename_dispatch_uop_s3*}]
 
-# Wakeups, broadcast from the writeback register of each execution unit
+# Wakeups, driven by the issue scheduler's delay-line flops (sched_rename_wakeup_dl) with no
+# logic after them
 set_input_delay -clock clk_i -max $flop_in_max [get_ports exec_rename_wakeup_wb*]
 set_input_delay -clock clk_i -min $flop_in_min [get_ports exec_rename_wakeup_wb*]
 

@@ -2,7 +2,8 @@
 # Times are in ps, the unit of the ASAP7 libraries.
 
 # Core clock at 320 MHz
-create_clock -name clk_i -period 3125 [get_ports clk_i]
+set clk_period 3125
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # Port budgets, the same as the rename block's
 # An input driven from a neighbour's flop gets that flop's clock-to-output delay and the
@@ -62,9 +63,11 @@ set_input_delay -clock clk_i -min $flop_in_min [get_ports branch_sched_redirect_
 set_input_delay -clock clk_i -max $logic_in_max [get_ports rob_sched_flush_rt*]
 set_input_delay -clock clk_i -min $flop_in_min [get_ports rob_sched_flush_rt*]
 
-# Confirmed wakeups, taken by the rename block's ready bits and lookup bypass through logic
-set_output_delay -clock clk_i -max $logic_out_max [get_ports sched_rename_wakeup_dl*]
-set_output_delay -clock clk_i -min $logic_out_min [get_ports sched_rename_wakeup_dl*]
+# Confirmed wakeups, wired straight to the rename block's wakeup input, which budgets them as
+# an input from a flop. Require the port to settle by flop_in_max and to hold until flop_in_min,
+# so that both blocks' budgets fit in one cycle.
+set_output_delay -clock clk_i -max [expr {$clk_period - $flop_in_max}] [get_ports sched_rename_wakeup_dl*]
+set_output_delay -clock clk_i -min [expr {-$flop_in_min}] [get_ports sched_rename_wakeup_dl*]
 
 # Free counts, sampled by the performance counters in a flop
 set_output_delay -clock clk_i -max $flop_out_max [get_ports sched_status_free_qw*]
