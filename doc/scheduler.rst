@@ -469,6 +469,7 @@ A divide selected in *s* is recorded in its divider's record with its destinatio
 The divider raises a notice with the divide's reorder-buffer index in cycle *n*, no earlier than *s* + 2.
 The block broadcasts the saved destination in *n* + 2 (*n* + ``WbNotice`` − 1) and the writeback slot is *n* + 3 on the divider's writeback port.
 ``WbNotice`` is above every fixed latency of those writeback ports, so the slot is never already reserved.
+The notice reserves slot *n* + 3 on the divider's writeback port, also when a cancel or squash in cycle *n* drops the record.
 The record is cleared at the end of the notice cycle, so the next divide on that divider can be selected in *n* + 1.
 It is also cleared at the end of a cycle whose cancel mask names one of its bits or whose squash drops it.
 A notice whose index does not match a valid record is ignored.
@@ -603,7 +604,7 @@ Same-cycle events
    * - two fills of one identifier
      - same as one fill
    * - notice of a divide and a cancel or squash that drops its record
-     - the notice is ignored and nothing is broadcast
+     - nothing is broadcast, but slot *n* + 3 stays reserved
    * - notice of a divide and select of the next divide on that divider
      - cannot happen, the class is not eligible until *n* + 1
    * - select of a micro-op and a squash that drops it
@@ -848,7 +849,7 @@ A notice in the reset cycles is ignored.
    * - Events in cycle *c*
      - Outcome
    * - notice of a vector load and a cancel or squash that drops its record
-     - the notice is ignored and nothing is broadcast
+     - nothing is broadcast, but slot *c* + 3 stays reserved
    * - notice of a vector load and select of another vector load while every record is held
      - cannot happen, VLOAD is not eligible until *c* + 1
    * - notice for a record taken in *c* or *c* − 1

@@ -190,7 +190,7 @@ The specification must state them, and the RTL must follow them.
 * A fill that names no waiting load is ignored. It comes when the load that missed was squashed.
 * Queue writes use the free entries of the registered state. An entry freed at the end of a cycle is not written at the end of that same cycle.
 * A wakeup that leaves the delay line in the cycle of a redirect or flush that squashes its micro-op is still sent, because the drop takes effect at the end of the cycle. The rename block must clear a tag's ready bit when it allocates the tag again, so the wakeup does no harm.
-* The issue output register is not in the list of what a redirect or flush drops. In the cycle after the squash it can carry a squashed micro-op, and execution must drop it. The models drop it.
+* A micro-op selected in the cycle of a squash that drops it does not appear on the issue output. The models drop it in that cycle.
 * A squashed divide must leave the divider by the end of the squash cycle. The refetched divide takes the same reorder-buffer index, so a late notice of the squashed divide would match the new record and would not be ignored.
 * After a divide is cancelled its record is cleared at the end of the cancel cycle. Divide eligibility comes from the registered record, so the next divide can be selected in the cycle after the cancel.
 * One broadcast per writeback port per cycle follows from the reservation vector, because every user of a port broadcasts exactly one cycle before its writeback slot. The specification should say so, since the bus conflict comes a cycle before the writeback conflict.
