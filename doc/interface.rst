@@ -93,8 +93,9 @@ In S2 (cycle *t* + 1) tags are allocated, the maps and checkpoints are written a
 The renamed group is held in an output register and presented to dispatch in cycle *t* + 2, for exactly one cycle.
 Back-to-back groups flow with no bubble.
 
-S2 advances into the output register when dispatch drives ``dispatch_rename_ready_s2`` high, when every domain has as many free tags as the group has destinations in that domain, and when no recovery happens in that cycle.
+S2 advances into the output register when dispatch drives ``dispatch_rename_ready_s2`` high, when every domain has as many free tags as the group has destinations in that domain (eliminated moves included), and when no recovery happens in that cycle.
 Dispatch has no way to refuse a presented group, because its ready was already given when the group left S2.
+The block sets no limit on the number of micro-ops in flight, because S2 waits only for dispatch, free tags and recovery.
 
 Ports
 -----
@@ -141,7 +142,8 @@ Ports
    * - ``rename_dispatch_kill_s2``
      - out
      - logic
-     - a redirect or flush drops the group in S2 and takes nothing from decode
+     - a redirect or flush drops the group in S2 and takes nothing from decode.
+       The output is high in every cycle with a redirect or flush, whether or not S2 holds a group
    * - ``rename_dispatch_valid_s3``
      - out
      - logic
@@ -181,7 +183,7 @@ Ports
    * - ``rename_status_stall_s2``
      - out
      - ``logic [domains]``
-     - S2 holds a group that is waiting for free tags of this domain
+     - S2 holds a group that is waiting for free tags of this domain, also in the cycle of a redirect or flush that drops that group
 
 Decode micro-op
 ~~~~~~~~~~~~~~~
@@ -287,7 +289,7 @@ Slots keep their decode positions, so the second part of a split group presents 
 Branch resolution and recovery
 ------------------------------
 
-Checkpoints are allocated in S2 to the branches of a group in slot order, up to three per group and up to the number free.
+Checkpoints are allocated in S2 to the branches of a group in slot order, up to three per group and up to the number free, each taking the lowest-numbered checkpoint that is free at the start of the cycle and not taken by an earlier branch of the group.
 A checkpoint holds, for every domain, the map and the free-list head as they stand after its branch's slot.
 
 .. list-table::
@@ -356,6 +358,7 @@ Two moves whose sources read the same tag count against each other even when the
 A move whose source is written by an earlier move of its group counts against the tag that the earlier move reads, so a chain of moves shares one count.
 
 When an eliminated move retires, its queue entry is removed and the committed count of its tag rises by one.
+A retirement in cycle *r* changes the committed counts and the queue at the end of cycle *r* + 1, so S2 sees it from cycle *r* + 2.
 When any micro-op retires, its old tag is freed only if the committed count of that tag, plus the increments of earlier eliminated moves of the same retirement group on that tag, minus the earlier releases of that tag in the group, is zero.
 Otherwise the count falls by one and the tag stays mapped.
 A checkpoint restore, a walk and a flush leave the counts exact: the queue returns to its length at the checkpoint, loses the walked eliminated moves, or is emptied.
