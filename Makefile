@@ -685,7 +685,7 @@ sta-check.%:
 
 sta-check:
 	@$(CHECK) $(STA_GROUP) sta.$(SYNTH_BUILD) --timeout 1800 -- $(SUBMAKE) SYNTH_BUILD=$(SYNTH_BUILD) sta-run
-	@sed -n '/^== summary/,/^== end/p' $(STA_REPORT) 2>/dev/null | grep -E '^(stage|overall)' \
+	@sed -n '/^== summary/,/^== end/p' $(STA_REPORT) 2>/dev/null | grep -E '^(stage|link|overall)' \
 	  || echo "timing summary: not found"
 
 sta-run:

@@ -1030,6 +1030,7 @@ The unit tests ``iq.random_vec`` and ``iq.random_vmem`` run the queue testbench 
 
 ``make synth-sched`` synthesizes the block through the OpenROAD flow scripts as the flow variant ``sched``, with the port budgets of ``syn/grt_sched.sdc``, and times the netlist at the slow corner with ``syn/grt_sched_sta.tcl``.
 The timing summary gives the worst setup slack of each stage: the select loop (queue, wake and load state into the queues), the queue write (skid buffer into the queues), the arrival path (into the skid buffer), the delay line, the other wake and load state, and the outputs.
+It also gives the worst setup slack at WC and hold slack at BC of ``sched_rename_wakeup_dl``, whose budget is the rename block's input budget for a flop.
 The run fails past 14,400 flip-flop bits or on negative setup slack.
 It is a release check outside ``make ci``.
 

@@ -73,6 +73,25 @@ proc stage_slack {group} {
     $group [get_property $end slack] $start $finish]
 }
 
+# Find the worst slack of any path into the given ports
+proc port_slack {ports delay corner} {
+  set worst ""
+  foreach path [find_timing_paths -path_delay $delay -corner $corner -to $ports -group_path_count 1] {
+    set slack [get_property $path slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+# Pick the confirmed wakeup ports, which carry the rename block's flop input budget
+set wakeup_ports [get_ports -quiet sched_rename_wakeup_dl*]
+if {[llength $wakeup_ports] == 0} {
+  puts "no port matches sched_rename_wakeup_dl"
+  set failed 1
+}
+
 puts "== summary"
 if {$failed} {
   puts "stage registers incomplete"
@@ -80,6 +99,8 @@ if {$failed} {
   foreach group {select_loop queue_write arrival delay_line broadcast ports} {
     stage_slack $group
   }
+  puts [format "link sched_rename_wakeup_dl: worst setup slack %.1f ps at WC, worst hold slack %.1f ps at BC" \
+    [port_slack $wakeup_ports max WC] [port_slack $wakeup_ports min BC]]
 }
 puts [format "overall: worst setup slack %.1f ps at WC" [worst_slack -max -corner WC]]
 puts [format "overall: worst hold slack %.1f ps at BC" [worst_slack -min -corner BC]]

@@ -237,6 +237,8 @@ In each build it checks the figures of every scheduler unit and the cover points
 
 `make pnr-sched` takes the scheduler through the same layout flow as `make pnr`, from the same `syn/config.mk` and `syn/grt_sched.sdc`, and checks the final layout with `syn/grt_pnr_check.tcl` at WC and BC.
 Every input and output except the clock has its own minimum and maximum delay in `syn/grt_sched.sdc`, so hold is checked at every port.
+The confirmed wakeups on `sched_rename_wakeup_dl` are wired straight to the rename block's wakeup input, so they carry that input's budget of `syn/grt_rename.sdc` in both constraint files.
+They must settle by 350 ps after the clock edge and hold until 25 ps, which a flop with no logic after it meets.
 The full block (236,610 cells after `make synth-sched`) is far past one layout run, so the target lays out the scalar build at the small sizes of `GRT_SCHED_SMALL` (`FLOW_VARIANT=sched_small`), with four entries in each queue and two fill identifiers.
 These two package parameters change only the depth of each queue, the entry index, the free count (`sched_status_free_qw`, 3 bits instead of 5) and the fill identifier of `load_sched_status_ls` and `mem_sched_fill_ls` (1 bit instead of 3).
 Every port and bus and every width of the wakeup-select loop and of the arrival path is kept: six dispatch slots, eight queues and issue ports, six writeback buses per domain with their 8-bit tags and 12-bit shadow masks, the three-stage delay line and the three-group skid buffer.
@@ -254,7 +256,8 @@ The units are `iq_alu` (`grt_iq` for port I0), `iq_mem` (`grt_iq` for port M0), 
 A unit is laid out at full size when its netlist has at most 40,000 cells after synthesis, and otherwise at the small sizes of `GRT_SCHED_SMALL` (`<unit>_PNR_SIZE := small` in the Makefile).
 All four units are under the limit at full size, so none of them uses the small sizes.
 All units share `syn/grt_sched_unit.sdc`, which gives every input and output except the clock the tightest budgets of `syn/grt_sched.sdc`.
-An input arrives at most 1,050 ps and at least 25 ps after the clock edge, an output must leave 1,050 ps for the receiver and meet a hold time of 15 ps, and the reset has the budget and the false path of `syn/grt_sched.sdc`.
+An input arrives at most 1,050 ps and at least 25 ps after the clock edge, and an output must leave 1,050 ps for the receiver and meet a hold time of 15 ps.
+The confirmed wakeups of `wake` have the link budget above, and the reset has the budget and the false path of `syn/grt_sched.sdc`.
 `syn/grt_sched.sdc` cannot serve the units, because it names each port of the block with its own budget.
 The unit layouts time each unit against these budgets, so a path between two units, such as the wakeup-select loop from a queue's select through `grt_sched_wake` back into the queues, is timed whole only before placement.
 `grt_sched_dispatch` is not laid out, because it alone has 66,784 cells at the small sizes, and the paths from dispatch into the queues are therefore timed only before placement (`make synth-sched`).
@@ -270,11 +273,12 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Pairing checks of `grt_rename` with `grt_sched` in their vector builds that pass | every one | 19 of 19. The 17 programs of `CASES_INT`, `CASES_FP` and `CASES_VEC` pass. At a load average near 30, `crc`, `list` and `loops` took 135 s, 123 s and 148 s of processor time but exceeded the 600 s wall-clock limit, so the `pairv.*` checks have a limit of 1200 s (`PAIRV_TIMEOUT`). At a load average near 10 they passed in 73 s, 54 s and 85 s. `pairv.random` passes with 18,039 vector micro-ops sent, 1,833 vector-load notices, 74 walks and 1,666 scalar micro-ops that read a V2S result. `pairv.random_full` passes, with S2 waiting for the scheduler's dispatch ready in 15,233 of 20,000 cycles | `make test` (`pairv.*`) |
 | Micro-ops per cycle on the Spike traces through the testbench's tag allocator | none | integer programs 1.46 (list) to 4.26 (calls), FP programs 1.48 (fmove) to 2.57 (convert) | `make test` (`sched_replay_perf.*`) |
 | Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,598 in the hierarchical netlist, with 27,490 µm² in 236,610 cells. Before the queue-choice rework and the savings in the wakeup and load units the same flow gave 13,717 bits and 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
-| Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | 641.5 ps in select_loop, from a cancel mask register of `grt_sched_load` into a source register of a queue. queue_write 1,238.1 ps, arrival 792.5 ps, delay_line 1,747.9 ps, broadcast 1,624.7 ps, ports 1,658.5 ps. Before the queue-choice rework, select_loop had −194.7 ps and queue_write −179.1 ps | `make synth-sched` (`sta.sched`) |
+| Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | 224.2 ps in ports, from a confirmed wakeup flop of `grt_sched_wake` through one buffer to `sched_rename_wakeup_dl`, which must settle by 350 ps. select_loop 641.5 ps, from a cancel mask register of `grt_sched_load` into a source register of a queue. queue_write 1,238.1 ps, arrival 792.5 ps, delay_line 1,747.9 ps, broadcast 1,624.7 ps. Before the queue-choice rework, select_loop had −194.7 ps and queue_write −179.1 ps | `make synth-sched` (`sta.sched`) |
+| Confirmed wakeup link to the rename block (`sched_rename_wakeup_dl`), before placement | no negative setup slack at WC or hold slack at BC | setup 224.2 ps at WC (arrival 125.8 ps), hold 14.8 ps at BC against the 25 ps that the rename block's input assumes | `make synth-sched` (`sta.sched`) |
 | Scheduler netlist from unknown values in Icarus: control outputs and free counts known from reset release | every bit, every cycle | known in both runs on the full-size netlist of the dispatch timing change (240,143 cells), in 263 s with a peak of 2.5 GB, and on the netlist of the small sizes | `make JOBS=2 gls-sched-reset` and `make JOBS=2 gls-sched` (`gls_sched.reset`) |
 | Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the full-size netlist flattened onto the cells' Liberty functions, 4,326 cycles with 556 misses and 199 retries, in 10 s after a build of 34 min 48 s that peaked at 6.4 GB. The netlist is that of the queue-choice rework (240,143 cells), before the savings in the wakeup and load units. On the netlist of the small sizes it passes too, 5,879 cycles in 6 s after a build of 34 min 7 s | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
 | Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 39 on the full-size netlist by the testbench's issue check (port 0 issues destination 0x44e where 0x44f is expected), after a build of 45 min that peaked at 6.4 GB, on the netlist of the queue-choice rework. On the netlist of the small sizes it was caught in cycle 52 | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
-| Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 2,221 s, and 39 min 27 s for the whole target with its timing check, with every module kept (`SYNTH_HIERARCHICAL=1`), on a machine shared with a CI run and a gate-level build (load average 10 to 25) | `make synth-sched` (`synth.sched`) |
+| Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 522 s (541 s of processor time) and 28 s for the timing check, with every module kept (`SYNTH_HIERARCHICAL=1`), beside one unit layout (load average about 2). The same RTL took 2,221 s on a machine shared with a CI run and a gate-level build (load average 10 to 25) | `make synth-sched` (`synth.sched`, `sta.sched`) |
 | Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 11,131 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
 | Layout of the whole block at the small sizes (`GRT_SCHED_SMALL`) | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan. `pnr_sched.flow` fails, and `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.flow`, `pnr_sched.report`) |
 | Wall time and peak memory of the whole block's flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
@@ -381,7 +385,7 @@ The release has the following limits, each described under known issues:
 Release 1.0 of `grt_sched` is its first complete release.
 Every feature in its features table is built in the scalar and the vector build and tested at the top level of each, alone and paired with the rename block, including replay of the project's RISC-V programs against Spike with every retired value compared.
 No data corruption or hang is known. The last full run of `make ci` failed three scheduler checks, the build and run of `sched_formal_sim.random` and `formal_sched.age_induction.test_bug`, because the formal harness and the test bug still named registers and lines that the final RTL had changed. Both were fixed after that run and pass when run alone (`make test-sched_formal_sim.random`, `make formal-sched-bug.age_induction`).
-The scalar build was synthesized at full size with 13,598 flip-flop bits, within its budget of 14,400, and meets 320 MHz at WC before placement with 641.5 ps of setup slack (`make synth-sched`, `synth.sched` and `sta.sched`).
+The scalar build was synthesized at full size with 13,598 flip-flop bits, within its budget of 14,400, and meets 320 MHz at WC before placement with 224.2 ps of setup slack, at the confirmed wakeup output (`make synth-sched`, `synth.sched` and `sta.sched`).
 Its netlist leaves reset with every control output known when started from unknown values (`gls_sched.reset`).
 
 The release has the following limits, each described under known issues:
