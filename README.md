@@ -279,7 +279,7 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the full-size netlist flattened onto the cells' Liberty functions, 4,326 cycles with 556 misses and 199 retries, in 10 s after a build of 34 min 48 s that peaked at 6.4 GB. The netlist is that of the queue-choice rework (240,143 cells), before the savings in the wakeup and load units. On the netlist of the small sizes it passes too, 5,879 cycles in 6 s after a build of 34 min 7 s | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
 | Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 39 on the full-size netlist by the testbench's issue check (port 0 issues destination 0x44e where 0x44f is expected), after a build of 45 min that peaked at 6.4 GB, on the netlist of the queue-choice rework. On the netlist of the small sizes it was caught in cycle 52 | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 522 s (541 s of processor time) and 28 s for the timing check, with every module kept (`SYNTH_HIERARCHICAL=1`), beside one unit layout (load average about 2). The same RTL took 2,221 s on a machine shared with a CI run and a gate-level build (load average 10 to 25) | `make synth-sched` (`synth.sched`, `sta.sched`) |
-| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 11,131 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
+| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 7,657 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
 | Layout of the whole block at the small sizes (`GRT_SCHED_SMALL`) | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan. `pnr_sched.flow` fails, and `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.flow`, `pnr_sched.report`) |
 | Wall time and peak memory of the whole block's flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
 | Layout of `load` (`grt_sched_load`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 2,548 of 2,548 nets routed, no DRC violation. 2,699 cells, 309 µm², 48.6% | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
@@ -287,9 +287,9 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Layout of `load`: wall time and peak memory of the flow | none | 1,832 s from the start of the make to the end of the flow (1,729 s in the flow's steps, 1,168 s of them in detailed routing), and 1.57 GB in detailed routing, on a machine with a load average of about 27. The make around the flow was stopped during detailed routing when the machine fell to 3.0 GB available, but the flow went on to the end in its own process group, so `pnr_sched_load.flow` has no result and `pnr_sched_load.report` was run on its own with `make pnr-check PNR_BUILD=sched_unit PNR_UNIT=load`. A second run, started by mistake while `wake` was running, cleaned the unit's flow folders and was stopped in detailed routing, so the layout files and the check's result are gone and only the report log of the first run, `build/logs/pnr_sched_load.report.log`, is left | `make pnr-sched PNR_UNIT=load` |
 | Layout of `iq_alu` (`grt_iq` for port I0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 18,376 cells and 2,129 µm² after synthesis. Both runs were stopped, one in the floorplan and one in synthesis, when the machine stayed under 3 GB available, so `pnr_sched_iq_alu.flow` and `pnr_sched_iq_alu.report` have no result | `make pnr-sched PNR_UNIT=iq_alu` |
 | Layout of `iq_mem` (`grt_iq` for port M0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 21,837 cells and 2,537 µm² after synthesis. The run was stopped in global placement when the machine stayed under 3 GB available, and the second run allowed was not made for lack of time, so `pnr_sched_iq_mem.flow` and `pnr_sched_iq_mem.report` have no result | `make pnr-sched PNR_UNIT=iq_mem` |
-| Layout of `wake` (`grt_sched_wake`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 12,886 of 12,886 nets routed, no DRC violation. 13,196 cells, 1,474 µm², 49.9%. The layout is of the wakeup unit before the savings of [doc/area.rst](doc/area.rst) were made in it | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
-| Layout of `wake`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 352.2 ps at WC and 732.3 ps at BC. Hold 32.5 ps at WC and 12.1 ps at BC, the latter from the select input `iq_wake_select_sl` into the load-stage valid register `load_valid_q` | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
-| Layout of `wake`: wall time of the flow | none | 4,440 s in the flow's steps, on a machine with a load average of 10 to 30 | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.flow`) |
+| Layout of `wake` (`grt_sched_wake`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 9,605 of 9,605 nets routed, no DRC violation. 9,730 cells, 1,099.9 µm², 52.5%, on the present RTL with the confirmed wakeup budget of the rename link | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
+| Layout of `wake`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 38.5 ps at WC and 193.0 ps at BC, both from a confirmed wakeup flop to `sched_rename_wakeup_dl`, where 136.4 ps of clock tree, 128.8 ps of clock-to-output and 46.3 ps of output buffer meet the 350 ps budget. Hold 26.6 ps at WC, from the select input `iq_wake_select_sl` into the reservation register `reserve_q`, and 14.7 ps at BC, from `iq_wake_select_sl` into the broadcast register `wake_all_bcast_bc` | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
+| Layout of `wake`: wall time and peak memory of the flow | none | 883 s (1,565 s of processor time), and 3.75 GB in detailed routing, beside one synthesis (load average about 2). The layout of the unit before the savings of [doc/area.rst](doc/area.rst) took 4,440 s on a machine with a load average of 10 to 30 | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.flow`) |
 | Top-level checks of the vector build | every one | 32 of 32 tests (the 28 scalar tests, `random_vector`, `dir_vector_notice`, `random_vector_squash`, `dir_vector_indexed_store`) and 5 of 5 RV64GCV trace replays pass | `make test` (`schedv.*`, `schedv_replay.*`) |
 | Deliberate test bugs caught | all of at least 30, at most two waived with a reason | 33 of 35 killed, 2 waived because the queue choice they change is free | `make mutants` (`sched_mutants.tsv`) |
 | Line points of the scheduler's RTL covered by its top-level and unit tests, checkers, testbenches and the package excluded | at least 90% in total and per unit, in each build | scalar 97.0% (195/201), vector 98.1% (202/206). The lowest unit in both builds is `grt_sched_dispatch` at 90.5% (38/42), every other unit at least 98.4% | `make coverage` (`coverage.sched`, `coverage.sched_vector`) |
