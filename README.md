@@ -278,6 +278,9 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Scheduler netlist from unknown values in Icarus: control outputs and free counts known from reset release | every bit, every cycle | known in both runs on the full-size netlist of the dispatch timing change (240,143 cells), in 263 s with a peak of 2.5 GB, and on the netlist of the small sizes | `make JOBS=2 gls-sched-reset` and `make JOBS=2 gls-sched` (`gls_sched.reset`) |
 | Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the full-size netlist flattened onto the cells' Liberty functions, 4,326 cycles with 556 misses and 199 retries, in 10 s after a build of 34 min 48 s that peaked at 6.4 GB. The netlist is that of the queue-choice rework (240,143 cells), before the savings in the wakeup and load units. On the netlist of the small sizes it passes too, 5,879 cycles in 6 s after a build of 34 min 7 s | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
 | Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 39 on the full-size netlist by the testbench's issue check (port 0 issues destination 0x44e where 0x44f is expected), after a build of 45 min that peaked at 6.4 GB, on the netlist of the queue-choice rework. On the netlist of the small sizes it was caught in cycle 52 | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
+| Flip-flop bits and area of the vector build, from the same stat report | none of its own | 19,160 bits and 44,530 µm² in 384,392 cells | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`synth.sched_vector`) |
+| Worst setup slack per stage of the vector build at 320 MHz, WC, before placement | no negative slack | 224.2 ps in ports, on the confirmed wakeup output as in the scalar build. select_loop 540.7 ps, queue_write 1,277.5 ps, arrival 682.4 ps, delay_line 1,629.3 ps, broadcast 1,589.7 ps. The wakeup link has 14.8 ps of hold slack at BC | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`sta.sched_vector`) |
+| Wall time of the vector build's synthesis | within the 3,600 s limit of `synth.sched_vector` | 1,032 s (1,079 s of processor time) and 42 s for the timing check, beside one unit layout (load average about 2). Two earlier runs on a machine with a load average of 10 to 25 reached the limit in ABC on the dispatch unit | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`synth.sched_vector`, `sta.sched_vector`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 522 s (541 s of processor time) and 28 s for the timing check, with every module kept (`SYNTH_HIERARCHICAL=1`), beside one unit layout (load average about 2). The same RTL took 2,221 s on a machine shared with a CI run and a gate-level build (load average 10 to 25) | `make synth-sched` (`synth.sched`, `sta.sched`) |
 | Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 7,657 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
 | Layout of the whole block at the small sizes (`GRT_SCHED_SMALL`) | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan. `pnr_sched.flow` fails, and `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.flow`, `pnr_sched.report`) |
@@ -386,11 +389,11 @@ Release 1.0 of `grt_sched` is its first complete release.
 Every feature in its features table is built in the scalar and the vector build and tested at the top level of each, alone and paired with the rename block, including replay of the project's RISC-V programs against Spike with every retired value compared.
 No data corruption or hang is known. The last full run of `make ci` failed three scheduler checks, the build and run of `sched_formal_sim.random` and `formal_sched.age_induction.test_bug`, because the formal harness and the test bug still named registers and lines that the final RTL had changed. Both were fixed after that run and pass when run alone (`make test-sched_formal_sim.random`, `make formal-sched-bug.age_induction`).
 The scalar build was synthesized at full size with 13,598 flip-flop bits, within its budget of 14,400, and meets 320 MHz at WC before placement with 224.2 ps of setup slack, at the confirmed wakeup output (`make synth-sched`, `synth.sched` and `sta.sched`).
+The vector build was synthesized with 19,160 bits and meets 320 MHz with the same slack (`synth.sched_vector` and `sta.sched_vector`).
 Its netlist leaves reset with every control output known when started from unknown values (`gls_sched.reset`).
 
 The release has the following limits, each described under known issues:
 
-- The vector build has no synthesis figures, because its synthesis ran into the 3,600 s limit twice on the shared machine.
 - Only the load and wakeup units are laid out, each with no DRC violation and no negative slack at either corner. The whole block is past the layout limit of 40,000 cells even at its small sizes, because dispatch alone has 66,784 cells there, and the layouts of the queues were stopped for lack of memory on the shared machine. The dispatch unit, the queues and the paths between units are timed only before placement.
 - The gate-level runs used the netlist of the queue-choice rework, before the savings in the wakeup and load units, and the top-level test runs on the Liberty functions of the cells.
 - Of the five formal properties, the age-matrix order and `wb` are proved unbounded. `track`, `wakeup` and `progress` stay bounded (6, 8 and 12 cycles) after two induction attempts each.
@@ -408,7 +411,6 @@ The release has the following limits, each described under known issues:
 | Trace throughput over every cycle is 2.12 | On the integer traces the programs' dependency chains keep micro-ops in the window until the 224-tag integer free list runs dry, which stalls S2 for about two thirds of the cycles. The rate with free tags available is 6.00. |
 | Handshake slack of the vector build | The decode handshake of the vector build has 460.8 ps of setup slack before placement, against 584.4 ps in the scalar build, because the split decision adds up the lookups of two compacted domains with four sources per slot. Layout will take some of this slack. |
 | Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
-| Scheduler vector build untimed | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` ran into the 3,600 s limit of `synth.sched_vector` twice, both times while ABC was mapping the dispatch unit, first on the RTL of the queue-choice rework at a load average of about 25 and then on the final RTL, which shared the machine with the CI run for its first 40 minutes. So no flip-flop count, area or slack of the vector build has been measured, and `synth.sched_vector` and `sta.sched_vector` fail. The vector build adds no pipeline stage, because each arriving source still matches only the broadcasts and delay-line entries of its own domain, and the vector buses come from flops, but that is an argument from the structure. Its V2S reservations and vector-load records are checked by `wakev.vector`, the bound checkers, the top-level testbench in the vector build (`schedv.*`, `schedv_replay.*`) and the vector pairing (`pairv.*`). |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
 | Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, `load` and `wake` are laid out with no DRC violation and no negative slack at either corner. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, so the queues have no layout. |
