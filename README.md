@@ -168,7 +168,7 @@ Every figure below was measured on the scalar build by the make target named wit
 | Cover points of the test plan hit | every one, in each build | 21 of 21 in each build (`c_wakeup_alloc` by the ready-bit unit test) | `make coverage` |
 | Depth of the formal proofs of tag state, tag allocation and map recovery, small configuration | unbounded, or bounded to a recovery with a walk after a full 9-entry window (14 cycles, checked by `formal.walk_reach` and `formal.walk_late`) | bounded to 5, 6 and 6 cycles in the narrow formal configuration (`GRT_NARROW`, 5-entry window), which reaches one restore and no walk. A walk after its full window ends in cycle 12 at the earliest (`formal.walk_reach`, `formal.walk_late`). Not met: of the seven k-induction groups of the unbounded proof (`make formal-deep`), `pipeline`, `checkpoints` and `stage2` pass, `maps`, `free_list` and `invariants` did not finish within 45 minutes, and `sharers` has no result | `make formal`, `make formal-deep` |
 | Deliberate test bugs caught | all, at most two waived with a reason | 33 of 34 killed, 1 waived as equivalent | `make mutants` (`mutants.tsv`) |
-| Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 70.8 minutes (4,248 s), 592 passed, 2 failed. Not met. The stages took: test 2,398 s, coverage 21 s, formal 314 s and mutants 1,511 s in turn, with lint (115 s) and elaboration (247 s) beside the tests. The machine was shared with two full-size syntheses of the scheduler, a gate-level build and a unit layout (load average 10 to 25), and one generated C++ file of the vector pairing build alone takes about 21 minutes of processor time. The two failures were `sched_formal_sim.random`, whose harness still named a register that the load unit no longer has, and `formal_sched.age_induction.test_bug`, whose bug text named the earlier age matrix. Both were fixed after the run and pass alone | `bash .ci/run` (`make ci`) |
+| Wall time of the CI run, empty HOME, 8 cores | at most 30 minutes | 24.7 minutes (1,479 s), 594 passed, 0 failed. The stages took: test 800 s, coverage 6 s, formal 107 s and mutants 558 s in turn, with lint (36 s) and elaboration (82 s) beside the tests. A unit layout with two threads ran beside the whole run (load average 10 to 14). The previous full run took 4,248 s on a machine shared with two full-size syntheses, a gate-level build and a unit layout (load average 10 to 25) | `bash .ci/run` (`make ci`) |
 | Layout at the small sizes: nets routed, router DRC violations | every net, none | 61,714 of 61,714, 0 (release 1.0: 52,695 of 52,695, 0) | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: worst setup slack at WC and BC | at least 0 ps | 8.1 ps, from `rob_rename_flush_rt` through the decode handshake to `rename_decode_ready_s1`, and 527.4 ps, no negative slack (release 1.0: 11.9 ps and 564.8 ps) | `make pnr` (`pnr.report`) |
 | Layout at the small sizes: worst hold slack at WC and BC | at least 0 ps | 76.1 ps and 33.4 ps (release 1.0: 85.7 ps and 38.7 ps) | `make pnr` (`pnr.report`) |
@@ -282,13 +282,15 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Worst setup slack per stage of the vector build at 320 MHz, WC, before placement | no negative slack | 224.2 ps in ports, on the confirmed wakeup output as in the scalar build. select_loop 540.7 ps, queue_write 1,277.5 ps, arrival 682.4 ps, delay_line 1,629.3 ps, broadcast 1,589.7 ps. The wakeup link has 14.8 ps of hold slack at BC | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`sta.sched_vector`) |
 | Wall time of the vector build's synthesis | within the 3,600 s limit of `synth.sched_vector` | 1,032 s (1,079 s of processor time) and 42 s for the timing check, beside one unit layout (load average about 2). Two earlier runs on a machine with a load average of 10 to 25 reached the limit in ABC on the dispatch unit | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`synth.sched_vector`, `sta.sched_vector`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 522 s (541 s of processor time) and 28 s for the timing check, with every module kept (`SYNTH_HIERARCHICAL=1`), beside one unit layout (load average about 2). The same RTL took 2,221 s on a machine shared with a CI run and a gate-level build (load average 10 to 25) | `make synth-sched` (`synth.sched`, `sta.sched`) |
-| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 18,376 cells in `iq_alu`, 21,837 in `iq_mem`, 7,657 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
+| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 17,723 cells in `iq_alu`, 21,837 in `iq_mem`, 7,657 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
 | Layout of the whole block at the small sizes (`GRT_SCHED_SMALL`) | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan. `pnr_sched.flow` fails, and `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.flow`, `pnr_sched.report`) |
 | Wall time and peak memory of the whole block's flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
 | Layout of `load` (`grt_sched_load`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 2,548 of 2,548 nets routed, no DRC violation. 2,699 cells, 309 µm², 48.6% | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
 | Layout of `load`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 776.0 ps at WC and 909.4 ps at BC, both from the fill input `mem_load_fill_ls` through the result match to `load_iq_result_cm`. Hold 3.3 ps at WC, from the select input `iq_load_select_sl` into the record register `record_q`, and 6.9 ps at BC, from the status input `load_sched_status_ls` into the confirm mask register | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
 | Layout of `load`: wall time and peak memory of the flow | none | 1,832 s from the start of the make to the end of the flow (1,729 s in the flow's steps, 1,168 s of them in detailed routing), and 1.57 GB in detailed routing, on a machine with a load average of about 27. The make around the flow was stopped during detailed routing when the machine fell to 3.0 GB available, but the flow went on to the end in its own process group, so `pnr_sched_load.flow` has no result and `pnr_sched_load.report` was run on its own with `make pnr-check PNR_BUILD=sched_unit PNR_UNIT=load`. A second run, started by mistake while `wake` was running, cleaned the unit's flow folders and was stopped in detailed routing, so the layout files and the check's result are gone and only the report log of the first run, `build/logs/pnr_sched_load.report.log`, is left | `make pnr-sched PNR_UNIT=load` |
-| Layout of `iq_alu` (`grt_iq` for port I0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 18,376 cells and 2,129 µm² after synthesis. Both runs were stopped, one in the floorplan and one in synthesis, when the machine stayed under 3 GB available, so `pnr_sched_iq_alu.flow` and `pnr_sched_iq_alu.report` have no result | `make pnr-sched PNR_UNIT=iq_alu` |
+| Layout of `iq_alu` (`grt_iq` for port I0) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 18,256 of 18,256 nets routed, no DRC violation. 18,771 cells, 2,167.9 µm², 47.1% | `make pnr-sched PNR_UNIT=iq_alu` (`pnr_sched_iq_alu.report`) |
+| Layout of `iq_alu`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 19.7 ps at WC and 540.2 ps at BC, both from the cancel mask input `load_iq_cancel_cm` through the select to the output `iq_wake_select_sl`, a path that the unit budgets give 1,025 ps. Hold 54.0 ps at WC and 21.8 ps at BC, both from the write input `dispatch_iq_write_qw` into a source register `entry_source_q` | `make pnr-sched PNR_UNIT=iq_alu` (`pnr_sched_iq_alu.report`) |
+| Layout of `iq_alu`: wall time and peak memory of the flow | none | 3,941 s (6,075 s of processor time), 5.81 GB in detailed routing, beside a synthesis and then a CI run (load average 2 to 14) | `make pnr-sched PNR_UNIT=iq_alu` (`pnr_sched_iq_alu.flow`) |
 | Layout of `iq_mem` (`grt_iq` for port M0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 21,837 cells and 2,537 µm² after synthesis. The run was stopped in global placement when the machine stayed under 3 GB available, and the second run allowed was not made for lack of time, so `pnr_sched_iq_mem.flow` and `pnr_sched_iq_mem.report` have no result | `make pnr-sched PNR_UNIT=iq_mem` |
 | Layout of `wake` (`grt_sched_wake`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 9,605 of 9,605 nets routed, no DRC violation. 9,730 cells, 1,099.9 µm², 52.5%, on the present RTL with the confirmed wakeup budget of the rename link | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
 | Layout of `wake`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 38.5 ps at WC and 193.0 ps at BC, both from a confirmed wakeup flop to `sched_rename_wakeup_dl`, where 136.4 ps of clock tree, 128.8 ps of clock-to-output and 46.3 ps of output buffer meet the 350 ps budget. Hold 26.6 ps at WC, from the select input `iq_wake_select_sl` into the reservation register `reserve_q`, and 14.7 ps at BC, from `iq_wake_select_sl` into the broadcast register `wake_all_bcast_bc` | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
@@ -387,7 +389,7 @@ The release has the following limits, each described under known issues:
 
 Release 1.0 of `grt_sched` is its first complete release.
 Every feature in its features table is built in the scalar and the vector build and tested at the top level of each, alone and paired with the rename block, including replay of the project's RISC-V programs against Spike with every retired value compared.
-No data corruption or hang is known. The last full run of `make ci` failed three scheduler checks, the build and run of `sched_formal_sim.random` and `formal_sched.age_induction.test_bug`, because the formal harness and the test bug still named registers and lines that the final RTL had changed. Both were fixed after that run and pass when run alone (`make test-sched_formal_sim.random`, `make formal-sched-bug.age_induction`).
+No data corruption or hang is known. The last full run of `make ci` passed every one of its 594 checks (`bash .ci/run`).
 The scalar build was synthesized at full size with 13,598 flip-flop bits, within its budget of 14,400, and meets 320 MHz at WC before placement with 224.2 ps of setup slack, at the confirmed wakeup output (`make synth-sched`, `synth.sched` and `sta.sched`).
 The vector build was synthesized with 19,160 bits and meets 320 MHz with the same slack (`synth.sched_vector` and `sta.sched_vector`).
 Its netlist leaves reset with every control output known when started from unknown values (`gls_sched.reset`).
