@@ -275,9 +275,9 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Flip-flop bits from the stat report of the ASAP7 netlist, every module with its instances | about 14,400 bits (limit 14,400) | 13,598 in the hierarchical netlist, with 27,490 µm² in 236,610 cells. Before the queue-choice rework and the savings in the wakeup and load units the same flow gave 13,717 bits and 28,861 µm² in 250,864 cells | `make synth-sched` (`synth.sched`) |
 | Worst setup slack per stage at 320 MHz, slow corner (WC), before placement | no negative slack | 224.2 ps in ports, from a confirmed wakeup flop of `grt_sched_wake` through one buffer to `sched_rename_wakeup_dl`, which must settle by 350 ps. select_loop 641.5 ps, from a cancel mask register of `grt_sched_load` into a source register of a queue. queue_write 1,238.1 ps, arrival 792.5 ps, delay_line 1,747.9 ps, broadcast 1,624.7 ps. Before the queue-choice rework, select_loop had −194.7 ps and queue_write −179.1 ps | `make synth-sched` (`sta.sched`) |
 | Confirmed wakeup link to the rename block (`sched_rename_wakeup_dl`), before placement | no negative setup slack at WC or hold slack at BC | setup 224.2 ps at WC (arrival 125.8 ps), hold 14.8 ps at BC against the 25 ps that the rename block's input assumes | `make synth-sched` (`sta.sched`) |
-| Scheduler netlist from unknown values in Icarus: control outputs and free counts known from reset release | every bit, every cycle | known in both runs on the full-size netlist of the dispatch timing change (240,143 cells), in 263 s with a peak of 2.5 GB, and on the netlist of the small sizes | `make JOBS=2 gls-sched-reset` and `make JOBS=2 gls-sched` (`gls_sched.reset`) |
-| Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the full-size netlist flattened onto the cells' Liberty functions, 4,326 cycles with 556 misses and 199 retries, in 10 s after a build of 34 min 48 s that peaked at 6.4 GB. The netlist is that of the queue-choice rework (240,143 cells), before the savings in the wakeup and load units. On the netlist of the small sizes it passes too, 5,879 cycles in 6 s after a build of 34 min 7 s | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
-| Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 39 on the full-size netlist by the testbench's issue check (port 0 issues destination 0x44e where 0x44f is expected), after a build of 45 min that peaked at 6.4 GB, on the netlist of the queue-choice rework. On the netlist of the small sizes it was caught in cycle 52 | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
+| Scheduler netlist from unknown values in Icarus: control outputs and free counts known from reset release | every bit, every cycle | known on the full-size netlist of the present RTL (236,610 cells), in 50 s, and on the netlist of the small sizes | `make JOBS=2 gls-sched` (`gls_sched.reset`) |
+| Scheduler netlist passes a top-level test with loads and misses | one test | `random_load` passes at full length on the full-size netlist of the present RTL flattened onto the cells' Liberty functions, 4,326 cycles with 556 misses and 199 retries, in 1.4 s after a build of 10 min 18 s that peaked at 6.3 GB. On the netlist of the small sizes it passes too, 5,879 cycles in 6 s after a build of 34 min 7 s | `make JOBS=2 gls-sched` (`gls_sched.random_load`) |
+| Deliberate test bug in a copy of the scheduler netlist caught by `random_load` | caught by a check or the watchdog | caught in cycle 39 on the full-size netlist of the present RTL by the testbench's issue check (port 0 issues destination 0x44e where 0x44f is expected), after a build of 10 min 14 s that peaked at 6.3 GB. On the netlist of the small sizes it was caught in cycle 52 | `make JOBS=2 gls-sched-bug` (`gls_sched.random_load.test_bug`) |
 | Flip-flop bits and area of the vector build, from the same stat report | none of its own | 19,160 bits and 44,530 µm² in 384,392 cells | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`synth.sched_vector`) |
 | Worst setup slack per stage of the vector build at 320 MHz, WC, before placement | no negative slack | 224.2 ps in ports, on the confirmed wakeup output as in the scalar build. select_loop 540.7 ps, queue_write 1,277.5 ps, arrival 682.4 ps, delay_line 1,629.3 ps, broadcast 1,589.7 ps. The wakeup link has 14.8 ps of hold slack at BC | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`sta.sched_vector`) |
 | Wall time of the vector build's synthesis | within the 3,600 s limit of `synth.sched_vector` | 1,032 s (1,079 s of processor time) and 42 s for the timing check, beside one unit layout (load average about 2). Two earlier runs on a machine with a load average of 10 to 25 reached the limit in ABC on the dispatch unit | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`synth.sched_vector`, `sta.sched_vector`) |
@@ -337,21 +337,21 @@ The modules that synthesis kept stay modules in the flattened netlist, each with
 `dv/gls/grt_gls_bug.py` copies the netlist to `build/gls_sched/bug/grt_sched_bug.v` and ties to 0 the D pin of the flop `iq_exec_issue_is[45]` of queue ALU0, which holds bit 0 of the destination tag on issue port 0.
 The check `gls_sched.random_load.test_bug` passes only when `random_load` fails on the copy with an `ERROR` line from a check of the testbench or its watchdog, and a build error or a time-out fails it.
 
-The full-size figures below were measured on the netlist of `make synth-sched` after the queue-choice rework (240,143 cells), before the savings in the wakeup and load units, and the small-size figures on the netlist of the small sizes (`GRT_SCHED_SMALL`, four entries per queue, 132,700 cells and 15,331 µm²), which the scheduler's layout flow synthesizes from the RTL before that rework.
-Each netlist was named by `SCHED_NETLIST`, the small one with `GLS_SCHED_DEFINES=+define+GRT_SCHED_SMALL`.
-Every run used `JOBS=2` on 8 cores shared with other jobs at a load average of 10 to 30.
+The full-size figures below were measured on the netlist of `make synth-sched` from the present RTL (236,610 cells), with `JOBS=2` on 8 cores beside one unit layout (load average about 3).
+The small-size figures were measured on the netlist of the small sizes (`GRT_SCHED_SMALL`, four entries per queue, 132,700 cells and 15,331 µm²), which the scheduler's layout flow synthesizes from the RTL before the queue-choice rework, named by `SCHED_NETLIST` with `GLS_SCHED_DEFINES=+define+GRT_SCHED_SMALL`, on 8 cores shared with other jobs at a load average of 10 to 30.
 
 | Step | Netlist | Wall time | Peak memory | Make target |
 |---|---|---|---|---|
-| `gls_sched.reset`, Icarus compile and both runs | full size | 263 s | 2.5 GB | `make JOBS=2 gls-sched-reset` |
+| `gls_sched.reset`, Icarus compile and both runs | full size | 50 s | not measured | `make JOBS=2 gls-sched` |
 | `gls_sched.reset`, Icarus compile and both runs | small sizes | 136 s, and 379 s in a first run | 1.4 GB | `make JOBS=2 gls-sched` |
 | Build of the top-level test: flattening, Verilator and C++ compile in turn | small sizes | 34 min 7 s | 3.6 GB | `make JOBS=2 gls-sched` |
 | `gls_sched.random_load`, 5,879 cycles | small sizes | 6 s | 19 MB allocated, as Verilator reports it | `make JOBS=2 gls-sched` |
 | Build of the copy with the test bug | small sizes | 32 min 36 s | 3.6 GB | `make JOBS=2 gls-sched-bug` |
 | `gls_sched.random_load.test_bug`, stopped in cycle 52 | small sizes | under 1 s | not measured | `make JOBS=2 gls-sched-bug` |
-| Build of the top-level test: flattening, Verilator and C++ compile in turn | full size | 34 min 48 s, and 37 min 55 s with the reset check | 6.4 GB | `make JOBS=2 gls-sched` |
-| `gls_sched.random_load`, 4,326 cycles with 556 misses and 199 retries | full size | 10 s | 25 MB allocated, as Verilator reports it | `make JOBS=2 gls-sched` |
-| Build of the copy with the test bug and its run, stopped in cycle 39 | full size | 45 min 13 s | 6.4 GB | `make JOBS=2 gls-sched-bug` |
+| Build of the top-level test: flattening, Verilator and C++ compile in turn | full size | 10 min 18 s | 6.3 GB | `make JOBS=2 gls-sched` |
+| `gls_sched.random_load`, 4,326 cycles with 556 misses and 199 retries | full size | 1.4 s | 25 MB allocated, as Verilator reports it | `make JOBS=2 gls-sched` |
+| Build of the copy with the test bug | full size | 10 min 14 s | 6.3 GB | `make JOBS=2 gls-sched-bug` |
+| `gls_sched.random_load.test_bug`, stopped in cycle 39 | full size | under 1 s | not measured | `make JOBS=2 gls-sched-bug` |
 
 ## Area revision
 
@@ -397,7 +397,7 @@ Its netlist leaves reset with every control output known when started from unkno
 The release has the following limits, each described under known issues:
 
 - Only the load and wakeup units are laid out, each with no DRC violation and no negative slack at either corner. The whole block is past the layout limit of 40,000 cells even at its small sizes, because dispatch alone has 66,784 cells there, and the layouts of the queues were stopped for lack of memory on the shared machine. The dispatch unit, the queues and the paths between units are timed only before placement.
-- The gate-level runs used the netlist of the queue-choice rework, before the savings in the wakeup and load units, and the top-level test runs on the Liberty functions of the cells.
+- The top-level test of the netlist runs on the Liberty functions of the cells, not on their Verilog models.
 - Of the five formal properties, the age-matrix order and `wb` are proved unbounded. `track`, `wakeup` and `progress` stay bounded (6, 8 and 12 cycles) after two induction attempts each.
 - The queue savings measured in [doc/area.rst](doc/area.rst) (two bits per load port in each stored vector, and source registers without an enable) are not made.
 
