@@ -282,7 +282,7 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Worst setup slack per stage of the vector build at 320 MHz, WC, before placement | no negative slack | 224.2 ps in ports, on the confirmed wakeup output as in the scalar build. select_loop 540.7 ps, queue_write 1,277.5 ps, arrival 682.4 ps, delay_line 1,629.3 ps, broadcast 1,589.7 ps. The wakeup link has 14.8 ps of hold slack at BC | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`sta.sched_vector`) |
 | Wall time of the vector build's synthesis | within the 3,600 s limit of `synth.sched_vector` | 1,032 s (1,079 s of processor time) and 42 s for the timing check, beside one unit layout (load average about 2). Two earlier runs on a machine with a load average of 10 to 25 reached the limit in ABC on the dispatch unit | `make synth-sched SCHED_SYNTH_BUILDS=sched_vector` (`synth.sched_vector`, `sta.sched_vector`) |
 | Wall time of the scheduler synthesis | within the 3,600 s limit of `synth.sched` | 522 s (541 s of processor time) and 28 s for the timing check, with every module kept (`SYNTH_HIERARCHICAL=1`), beside one unit layout (load average about 2). The same RTL took 2,221 s on a machine shared with a CI run and a gate-level build (load average 10 to 25) | `make synth-sched` (`synth.sched`, `sta.sched`) |
-| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 17,723 cells in `iq_alu`, 21,837 in `iq_mem`, 7,657 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
+| Size of the layout | full size if the netlist has at most 40,000 cells, otherwise small sizes that keep every port, bus and width of the wakeup-select loop and of the arrival path | The whole block fits at neither size, with 236,610 cells at full size and 132,700 at the small sizes. The units fit at full size, with 17,723 cells in `iq_alu`, 20,811 in `iq_mem`, 7,657 in `wake` and 2,255 in `load` after synthesis. `grt_sched_dispatch` has 66,784 cells at the small sizes and is not laid out | `make synth-sched` (`synth.sched`), `make pnr-sched` (`pnr_sched.flow`), `make pnr-sched-units` (`pnr_sched_<unit>.flow`) |
 | Layout of the whole block at the small sizes (`GRT_SCHED_SMALL`) | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 132,700 cells and 15,331 µm² after synthesis, of which 66,784 cells are in `grt_sched_dispatch` and 16,511 are buffers (`synth_stat.txt` of the flow), so the flow stopped before the floorplan. `pnr_sched.flow` fails, and `pnr_sched.report` fails with seven misses on the five missing reports and layout files | `make pnr-sched` (`pnr_sched.flow`, `pnr_sched.report`) |
 | Wall time and peak memory of the whole block's flow | none | 1,222 s to the stop after synthesis, and 0.91 GB in its largest step (Yosys synthesis), on a machine with a load average of about 30 | `make pnr-sched` (`pnr_sched.flow`) |
 | Layout of `load` (`grt_sched_load`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 2,548 of 2,548 nets routed, no DRC violation. 2,699 cells, 309 µm², 48.6% | `make pnr-sched PNR_UNIT=load` (`pnr_sched_load.report`) |
@@ -291,7 +291,9 @@ The flow runs on 2 threads, its files are in `build/orfs/*/asap7/<top module>/sc
 | Layout of `iq_alu` (`grt_iq` for port I0) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 18,256 of 18,256 nets routed, no DRC violation. 18,771 cells, 2,167.9 µm², 47.1% | `make pnr-sched PNR_UNIT=iq_alu` (`pnr_sched_iq_alu.report`) |
 | Layout of `iq_alu`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 19.7 ps at WC and 540.2 ps at BC, both from the cancel mask input `load_iq_cancel_cm` through the select to the output `iq_wake_select_sl`, a path that the unit budgets give 1,025 ps. Hold 54.0 ps at WC and 21.8 ps at BC, both from the write input `dispatch_iq_write_qw` into a source register `entry_source_q` | `make pnr-sched PNR_UNIT=iq_alu` (`pnr_sched_iq_alu.report`) |
 | Layout of `iq_alu`: wall time and peak memory of the flow | none | 3,941 s (6,075 s of processor time), 5.81 GB in detailed routing, beside a synthesis and then a CI run (load average 2 to 14) | `make pnr-sched PNR_UNIT=iq_alu` (`pnr_sched_iq_alu.flow`) |
-| Layout of `iq_mem` (`grt_iq` for port M0) at full size | every net routed, no router DRC violation, no negative slack at WC and BC | Not met, no layout. 21,837 cells and 2,537 µm² after synthesis. The run was stopped in global placement when the machine stayed under 3 GB available, and the second run allowed was not made for lack of time, so `pnr_sched_iq_mem.flow` and `pnr_sched_iq_mem.report` have no result | `make pnr-sched PNR_UNIT=iq_mem` |
+| Layout of `iq_mem` (`grt_iq` for port M0) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 21,549 of 21,549 nets routed, no DRC violation. 21,978 cells, 2,551.9 µm², 46.9% | `make pnr-sched PNR_UNIT=iq_mem` (`pnr_sched_iq_mem.report`) |
+| Layout of `iq_mem`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 1.9 ps at WC and 540.0 ps at BC, both from the cancel mask input `load_iq_cancel_cm` through the select to the output `iq_wake_select_sl`, a path that the unit budgets give 1,025 ps. Hold 49.5 ps at WC and 19.2 ps at BC, both from the result input `load_iq_result_cm` into a tracking register `entry_track_q` | `make pnr-sched PNR_UNIT=iq_mem` (`pnr_sched_iq_mem.report`) |
+| Layout of `iq_mem`: wall time and peak memory of the flow | none | 3,597 s (6,806 s of processor time), 6.79 GB in detailed routing, beside gate-level builds (load average 2 to 4) | `make pnr-sched PNR_UNIT=iq_mem` (`pnr_sched_iq_mem.flow`) |
 | Layout of `wake` (`grt_sched_wake`) at full size: nets routed, router DRC violations, cells, area, utilization | every net, none | 9,605 of 9,605 nets routed, no DRC violation. 9,730 cells, 1,099.9 µm², 52.5%, on the present RTL with the confirmed wakeup budget of the rename link | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
 | Layout of `wake`: worst setup and hold slack at WC and BC | at least 0 ps | Setup 38.5 ps at WC and 193.0 ps at BC, both from a confirmed wakeup flop to `sched_rename_wakeup_dl`, where 136.4 ps of clock tree, 128.8 ps of clock-to-output and 46.3 ps of output buffer meet the 350 ps budget. Hold 26.6 ps at WC, from the select input `iq_wake_select_sl` into the reservation register `reserve_q`, and 14.7 ps at BC, from `iq_wake_select_sl` into the broadcast register `wake_all_bcast_bc` | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.report`) |
 | Layout of `wake`: wall time and peak memory of the flow | none | 883 s (1,565 s of processor time), and 3.75 GB in detailed routing, beside one synthesis (load average about 2). The layout of the unit before the savings of [doc/area.rst](doc/area.rst) took 4,440 s on a machine with a load average of 10 to 30 | `make pnr-sched PNR_UNIT=wake` (`pnr_sched_wake.flow`) |
@@ -396,7 +398,7 @@ Its netlist leaves reset with every control output known when started from unkno
 
 The release has the following limits, each described under known issues:
 
-- Only the load and wakeup units are laid out, each with no DRC violation and no negative slack at either corner. The whole block is past the layout limit of 40,000 cells even at its small sizes, because dispatch alone has 66,784 cells there, and the layouts of the queues were stopped for lack of memory on the shared machine. The dispatch unit, the queues and the paths between units are timed only before placement.
+- The load, wakeup and queue units are laid out, each with no DRC violation and no negative slack at either corner. The whole block is past the layout limit of 40,000 cells even at its small sizes, because dispatch alone has 66,784 cells there. The dispatch unit and the paths between units are timed only before placement.
 - The top-level test of the netlist runs on the Liberty functions of the cells, not on their Verilog models.
 - Of the five formal properties, the age-matrix order and `wb` are proved unbounded. `track`, `wakeup` and `progress` stay bounded (6, 8 and 12 cycles) after two induction attempts each.
 - The queue savings measured in [doc/area.rst](doc/area.rst) (two bits per load port in each stored vector, and source registers without an enable) are not made.
@@ -415,7 +417,7 @@ The release has the following limits, each described under known issues:
 | Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
-| Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. Of the units, `load` and `wake` are laid out with no DRC violation and no negative slack at either corner. The runs of `iq_alu` and `iq_mem` were stopped when the machine stayed under 3 GB available, so the queues have no layout. |
+| Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. All four units, `iq_alu`, `iq_mem`, `wake` and `load`, are laid out with no DRC violation and no negative slack at either corner. The setup slack of the queues at WC is thin (19.7 ps in `iq_alu` and 1.9 ps in `iq_mem`), on the path from the cancel mask input through the select to the select output, which the unit budgets give 1,025 ps. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. A load's miss status comes in cycle 9, its cancel mask in cycle 10 and the replay select in cycle 11, so `wb` reaches the miss but not the cancel or the replay, `track` and `wakeup` reach none of them, and only `progress` reaches all three. Two properties are proved unbounded by k-induction in `make formal-deep`: the age-matrix order and the oldest-request grant (`formal_sched.age_induction`, also in `make formal-sched`), and `wb` (`formal_sched.wb_induction`, 989 s, with three strengthening invariants). `track`, `wakeup` and `progress` stay bounded after two attempts each with strengthening invariants: the induction step of `track` failed once on a class table that the solver could choose freely and then had no result within 40 minutes, that of `wakeup` failed once on `l_producer_owner` and then had no result within 50 minutes, and that of `progress` had no result after 51 minutes and then failed on `l_producer_owner`. The wakeup and progress invariants lack one that ties every held vector bit to a load whose status is still to come. Of the deeper bounded runs, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. The unfinished runs are listed in `KNOWN_ISSUES`. Every strengthening invariant also runs in `sched_formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
 | Scheduler order and idle checks are lenient | The testbench knows a micro-op's queue only once it issues, so a micro-op squashed before it ever issues gets no order check, and a case that the specification leaves open, such as a select hidden by a squash in the same cycle, counts as not eligible. |
