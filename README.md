@@ -417,6 +417,7 @@ The release has the following limits, each described under known issues:
 | Netlist size | The hierarchical scalar netlist of `make synth` has 196,979 cells (23,117 µm²) after the area revision, and keeping the modules costs area that a flat synthesis would save (the flat netlist of the same RTL had 20,241 µm²). [doc/area.rst](doc/area.rst) lists further savings. |
 | Directed tests in the vector build use scalar stimulus | Every directed test runs in the vector build (`tbv.dir_*`) with its vector share at zero, so it shows that the third domain does not disturb the scalar cases. Vector operands are covered by `tbv.random_vector` and the `replayv.*` traces. |
 | The top-level test on the netlist uses the Liberty functions | Verilator did not finish a build of the netlist on the Verilog cell models within 31 minutes and 11.7 GB, so `gls.random_mix` runs the same netlist flattened onto the cells' Liberty functions. Only `gls.reset` runs on the Verilog cell models. The deliberate test bug of `make gls-bug` shows that `gls.random_mix` fails on a netlist with one wrong connection. |
+| Thin margin on the wakeup link after layout | In the layout of `wake` the confirmed wakeup output meets its 350 ps budget with 38.5 ps to spare at WC, because the clock tree to the delay-line flops takes 136.4 ps and the capture side's clock latency is taken as zero. A gate added after those flops, or a longer clock tree in a layout of the whole block, can use up the margin. `sta.sched` and the unit layout would then report the violation, because both now carry the rename block's budget for this wire. |
 | Scheduler laid out only in part | The whole block has no layout. `make pnr-sched` stops after synthesis, because the small sizes of `GRT_SCHED_SMALL` give 132,700 cells against the layout limit of 40,000, and `pnr_sched.flow` and `pnr_sched.report` fail. Half of the cells (66,784) are in `grt_sched_dispatch`, whose arrival match against the broadcasts and the delay line, snoop of the skid buffer and queue writes do not depend on the queue depth, so fewer entries cannot bring it under the limit. `make pnr-sched-units` lays out the other units on their own instead, and `grt_sched_dispatch` stays out, so the paths from dispatch into the queues, and every other path between units, are timed only before placement. All four units, `iq_alu`, `iq_mem`, `wake` and `load`, are laid out with no DRC violation and no negative slack at either corner. The setup slack of the queues at WC is thin (19.7 ps in `iq_alu` and 1.9 ps in `iq_mem`), on the path from the cancel mask input through the select to the select output, which the unit budgets give 1,025 ps. |
 | Scheduler formal proofs are shallow | The scheduler's five properties are proved in the small configuration (`GRT_SCHED_SMALL`, four entries per queue) by bounded model checking, to 6 (`track`), 7 (`age`, in `make formal-deep`), 10 (`wb`), 8 (`wakeup`) and 12 (`progress`) cycles from reset. The first confirmed wakeup can leave only in cycle 8, so `wakeup` checks no wakeup that leaves. A load's miss status comes in cycle 9, its cancel mask in cycle 10 and the replay select in cycle 11, so `wb` reaches the miss but not the cancel or the replay, `track` and `wakeup` reach none of them, and only `progress` reaches all three. Two properties are proved unbounded by k-induction in `make formal-deep`: the age-matrix order and the oldest-request grant (`formal_sched.age_induction`, also in `make formal-sched`), and `wb` (`formal_sched.wb_induction`, 989 s, with three strengthening invariants). `track`, `wakeup` and `progress` stay bounded after two attempts each with strengthening invariants: the induction step of `track` failed once on a class table that the solver could choose freely and then had no result within 40 minutes, that of `wakeup` failed once on `l_producer_owner` and then had no result within 50 minutes, and that of `progress` had no result after 51 minutes and then failed on `l_producer_owner`. The wakeup and progress invariants lack one that ties every held vector bit to a load whose status is still to come. Of the deeper bounded runs, `wb` passed to 14 cycles, `wakeup` (11 cycles), `age` (9) and `progress` (14) were stopped unfinished after 15 to 19 minutes, and `track` (8) was not run. The unfinished runs are listed in `KNOWN_ISSUES`. Every strengthening invariant also runs in `sched_formal_sim.random`. See [doc/formal.rst](doc/formal.rst). |
 | Packages outside the coverage figures | The simulator reports the lines of package functions unevenly (`class_queues`, which dispatch calls for every micro-op it writes, shows no hit), so `grt_sched_pkg` is left out of the scheduler's figures and the functions of `grt_pkg` are not counted either. The snoop, mask and squash rules run for every queue and skid-buffer entry, and the checkers and testbenches check their results. |
